@@ -1,0 +1,520 @@
+Dravite-VRF interface specification
+===================================
+
+Dravite-VRF holds the 32 architectural vector registers of a lane-based
+RISC-V Vector 1.0 unit. Execution units read and write whole element groups
+through valid/ready ports, a central scoreboard orders those accesses by
+program order, and an undo log restores precise state when a speculative
+instruction is killed or faults. This document is what the ports do. It is
+complete enough to write a reference model and tests from, and where it and
+the RTL disagree, the RTL is fixed.
+
+There is one clock (``clk``) and one synchronous, active-low reset
+(``rst_n``). Every input is sampled on the rising edge, and every output
+is driven from a flop or from a combinational function of the inputs and
+flops in the same cycle, as noted per port.
+
+Parameters
+----------
+
+============  ==============================================  ======  =====
+parameter     legal values                                    large   small
+============  ==============================================  ======  =====
+VLEN          128 to 8,192, a power of two, at least 64 x     4,096   256
+              LANES
+LANES         1 to 16, a power of two                         8       2
+BANKS         2 to 16, a power of two, at most 32 x WPR       8       4
+ELEN          32 or 64                                        64      64
+NR            read ports, 3 to 8                              8       5
+NW            write ports, 1 to 4 (the load port is extra)    4       2
+UNDO_DEPTH    undo log words per lane, 8 to 256, power of 2   128     32
+NREGS         32 (4 is used only by the formal harness)       32      32
+============  ==============================================  ======  =====
+
+Derived values used below:
+
+- DLEN = 64 x LANES bits is one element group. DBYTES = DLEN / 8.
+- WPR = VLEN / DLEN is the number of groups in one register.
+- NGRP = 8 x WPR groups make the largest register group (EMUL 8).
+  GRP_W = log2(NGRP) is the width of a group index.
+- VL_W = log2(VLEN) + 1 is the width of ``vl``, ``vstart`` and element
+  indices. REG_W = log2(NREGS) is the width of a register number (5).
+- NSUB = min(BANKS, UNDO_DEPTH) sub-logs of UNDO_DEPTH / NSUB entries each.
+
+A build outside these ranges fails at elaboration with a module-not-found
+error that names the broken rule.
+
+Data layout
+-----------
+
+A register group is a byte array, as RVV 1.0 defines it. Group J of an
+operand holds bytes J x DBYTES to (J + 1) x DBYTES - 1, and bit n of a port's
+data bus is bit n mod 8 of byte n / 8 of the group. Element e at EEW holds
+bytes e x EEW / 8 upward, so group J holds elements J x DLEN / EEW to
+(J + 1) x DLEN / EEW - 1. For EEW 1 (mask layout), bit e of the register is
+element e. The layout does not depend on SEW.
+
+Group J of an operand based at register R is group J mod WPR of register
+R + J / WPR. Inside the block, each lane holds bytes 8L to 8L + 7 of every
+group, so lane L holds bits 64L to 64L + 63 of every data bus.
+
+Bank map
+--------
+
+The bank map is not visible at the ports but sets the conflict and
+performance behaviour, so it is part of the specification. For register r
+and group g of that register, the word address is a = r x WPR + g, the row
+is a / BANKS and the bank is (a + skew(r)) mod BANKS. skew(r) is the sum of
+the base-BANKS digits of r >> log2(max(1, BANKS / WPR)), taken mod BANKS.
+The skew is constant over a row, so the map is one-to-one. It puts group J
+of v0, v8, v16 and v24 in four different banks when BANKS is 4 or more, and
+separates register strides of 1, 2, 4 and 8.
+
+Codes
+-----
+
+================  =====  =================================================
+field             code   meaning
+================  =====  =================================================
+vsew              0..3   SEW 8, 16, 32, 64; 4 to 7 are reserved
+vlmul             000    LMUL 1
+vlmul             001    LMUL 2
+vlmul             010    LMUL 4
+vlmul             011    LMUL 8
+vlmul             100    reserved
+vlmul             101    LMUL 1/8
+vlmul             110    LMUL 1/4
+vlmul             111    LMUL 1/2
+eew               0..3   EEW 8, 16, 32, 64
+eew               4      EEW 1, mask layout, EMUL 1
+eew               5..7   reserved
+operand           0      vs1
+operand           1      vs2
+operand           2      vs3 (old destination or store data)
+operand           3      mask (v0), declared when vm is 0
+================  =====  =================================================
+
+Error codes, reported on the status port or in a read response:
+
+====  ============  ==================================================
+code  name          cause
+====  ============  ==================================================
+1     ERR_VILL      vill set, or a reserved vsew or vlmul
+2     ERR_SEW       SEW or a declared operand's EEW above ELEN, or a
+                    reserved EEW code
+3     ERR_EMUL      an operand's EMUL = LMUL x EEW / SEW outside 1/8 to 8
+4     ERR_ALIGN     a register not a multiple of its EMUL, or its group
+                    past v31
+5     ERR_VL        vl above VLMAX = LMUL x VLEN / SEW
+6     ERR_TAG       the issue tag is not the expected one
+7     ERR_NONSPEC   a non-speculative issue while an older instruction is
+                    uncommitted
+8     ERR_UNDO      a speculative destination needs more undo entries in
+                    one sub-log than the sub-log holds
+9     ERR_NOTAG     a request for a tag that is not in flight
+10    ERR_OPERAND   a request for an operand or destination that was not
+                    declared, or a port that does not match its cross-lane
+                    flag
+11    ERR_RANGE     a group or element outside the body range, or a read
+                    of an operand already read to its end
+12    ERR_ORDER     a read that is not the operand's next group, or a
+                    cross-lane request after the one with last
+13    ERR_CLOSED    a write to a closed group, or a load return for a
+                    group whose closing return was already taken
+14    ERR_KILL      a kill of a tag not in flight or already committed, or
+                    a fault of a tag that is not the oldest uncommitted one
+15    ERR_COMMIT    a commit of any tag but the oldest uncommitted one, or a
+                    commit and a kill of the same tag in one cycle
+====  ============  ==================================================
+
+Ports
+-----
+
+Multi-port fields are flattened, port p taking bits p x W to p x W + W - 1 of
+a field W bits wide. ``s_`` ports receive requests and ``m_`` ports drive
+them. Operand index 0, 1 and 2 of the issue source fields are vs1, vs2 and
+vs3.
+
+Issue
+~~~~~
+
+=====================  ========  =========  ================================
+port                   dir       width      meaning
+=====================  ========  =========  ================================
+s_iss_valid            in        1          issue request
+s_iss_ready            out       1          issue accepted
+s_iss_tag              in        3          tag, the expected next tag
+s_iss_spec             in        1          speculative, may be killed
+s_iss_vsew             in        3          vtype.vsew
+s_iss_vlmul            in        3          vtype.vlmul
+s_iss_vill             in        1          vtype.vill
+s_iss_vl               in        VL_W       vl
+s_iss_vstart           in        VL_W       vstart
+s_iss_vm               in        1          0 declares the mask operand v0
+s_iss_src_en           in        3          source declared
+s_iss_src_reg          in        3 x REG_W  source base register
+s_iss_src_eew          in        3 x 3      source EEW code
+s_iss_src_xlane        in        3          source read by the cross-lane
+                                            port only
+s_iss_src_elem0        in        3          source is element 0 only
+s_iss_vd_en            in        1          destination declared
+s_iss_vd_reg           in        REG_W      destination base register
+s_iss_vd_eew           in        3          destination EEW code
+s_iss_vd_elem0         in        1          destination is element 0 only
+=====================  ========  =========  ================================
+
+``s_iss_ready`` is high when the slot of the expected tag is free, no
+rollback or restore drain is running and the block is out of reset, and, for
+a speculative request with a destination, every undo sub-log has the entries
+that the destination reserves there. It depends on the request only through
+that reservation. An issue handshake always
+consumes the expected tag, including an issue that is refused with an error.
+
+Commit, kill and rollback
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ========  =========  ================================
+port                   dir       width      meaning
+=====================  ========  =========  ================================
+s_cmt_valid            in        1          commit, one per cycle, no ready
+s_cmt_tag              in        3          the oldest uncommitted tag
+s_kill_valid           in        1          kill or fault request
+s_kill_ready           out       1          kill accepted
+s_kill_tag             in        3          tag T
+s_kill_fault           in        1          0 kill, 1 fault
+s_kill_index           in        VL_W       faulting element i
+m_rb_valid             out       1          rollback done, one-cycle pulse
+m_rb_tag               out       3          tag T of the rollback
+m_rb_fault             out       1          the rollback was a fault
+m_rb_vstart            out       VL_W       i for a fault, 0 for a kill
+=====================  ========  =========  ================================
+
+Read ports (NR of them)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ========  =========  ================================
+port                   dir       width      meaning
+=====================  ========  =========  ================================
+s_rd_valid             in        NR         read request
+s_rd_ready             out       NR         grant
+s_rd_tag               in        NR x 3     tag of the reading instruction
+s_rd_opnd              in        NR x 2     operand code
+s_rd_group             in        NR x GRP_W group index J of the operand
+m_rd_valid             out       NR         response, 3 cycles after grant
+m_rd_data              out       NR x DLEN  group data
+m_rd_err               out       NR         the request was refused
+m_rd_err_code          out       NR x 4     error code when refused
+=====================  ========  =========  ================================
+
+A read port's ready is its grant and depends on the request. A request must
+be held, unchanged, until it is granted. The response comes exactly three
+cycles after the grant and is driven from flops. A refused read is granted
+in its first cycle and returns a response with ``m_rd_err`` set, its code and
+zero data.
+
+Write ports (NW of them) and the load port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ========  ===========  ==============================
+port                   dir       width        meaning
+=====================  ========  ===========  ==============================
+s_wr_valid             in        NW           write request
+s_wr_ready             out       NW           write accepted
+s_wr_tag               in        NW x 3       tag of the writer
+s_wr_group             in        NW x GRP_W   destination group index J
+s_wr_data              in        NW x DLEN    group data
+s_wr_elem_en           in        NW x DBYTES  element enables
+s_wr_last              in        NW           this write closes the group
+s_ld_valid             in        1            load return
+s_ld_ready             out       1            load return taken
+s_ld_tag               in        3            tag of the load
+s_ld_group             in        GRP_W        destination group index J
+s_ld_data              in        DLEN         group data
+s_ld_elem_en           in        DBYTES       element enables
+s_ld_last              in        1            this return closes the group
+m_ld_tag_ready         out       8            tags the load port takes now
+=====================  ========  ===========  ==============================
+
+Bit k of the element enables enables element k of the group at the
+destination EEW. Only the low DLEN / EEW bits are used, and for an EEW 1
+destination bit k enables byte k.
+
+Unlike the read ports, a write or load offer that is not taken may be
+withdrawn or replaced by another in the next cycle. An execution unit that
+shares a write port between several instructions must offer the oldest
+result it holds, or replace a refused offer with an older one, because a
+younger write can wait on an older write to the same register.
+
+``m_ld_tag_ready`` depends on no input of the same cycle. Bit t is high when tag t is in
+flight and the transfer buffer has two free entries or more, or exactly one
+free entry and t is the oldest tag that still has open destination groups.
+``s_ld_ready`` is ``m_ld_tag_ready[s_ld_tag]``, or 1 for a return that is
+refused with an error.
+
+Cross-lane port
+~~~~~~~~~~~~~~~
+
+=====================  ========  =========  ================================
+port                   dir       width      meaning
+=====================  ========  =========  ================================
+s_xl_valid             in        1          cross-lane request
+s_xl_ready             out       1          request done
+s_xl_tag               in        3          tag of the reading instruction
+s_xl_opnd              in        2          operand code
+s_xl_index             in        VL_W       element index i
+s_xl_last              in        1          last request of the operand
+m_xl_valid             out       1          response, 4 cycles after ready
+m_xl_data              out       DLEN       window
+m_xl_err               out       1          the request was refused
+m_xl_err_code          out       4          error code when refused
+=====================  ========  =========  ================================
+
+Status
+~~~~~~
+
+=======================  ====  ==========  ==================================
+port                     dir   width       meaning
+=======================  ====  ==========  ==================================
+m_err_valid              out   NSRC        error, one cycle after the request
+m_err_code               out   NSRC x 4    error code
+m_err_tag                out   NSRC x 3    tag the error belongs to
+m_perf_rd_grant          out   NR          read granted
+m_perf_rd_conflict       out   NR          eligible read not granted
+m_perf_rd_hazard         out   NR          read held by a hazard
+m_perf_iss_undo_stall    out   1           issue held by a full undo log
+m_perf_rollback          out   1           a rollback is running
+m_perf_drain             out   1           restores are draining
+=======================  ====  ==========  ==================================
+
+NSRC = 4 + NW. Error source 0 is the issue port, 1 the commit port, 2 the
+kill port, 3 the load port and 4 + p write port p. An issue error carries the
+expected tag, and other errors carry the tag of the request. The block has no
+software-visible registers.
+
+Instruction life
+----------------
+
+Issue
+~~~~~
+
+At an issue handshake the block checks the descriptor. An instruction that
+fails a check takes the expected tag, does nothing, is complete at once and
+is reported on error source 0 one cycle later. When several checks fail, the
+lowest code is reported. The tag of a refused instruction stays in flight
+until it is committed or killed, as for any other.
+
+- Tags are issued in order modulo 8, starting from 0 after reset. The tag
+  is also the scoreboard slot.
+- An issue waits while the slot of the expected tag still holds an older
+  instance of the tag.
+- A non-speculative issue is legal only when every older instruction has
+  committed.
+- EMUL is LMUL x EEW / SEW for an ordinary operand, and 1 for an EEW 1 or
+  element-0 operand. An element-0 operand has no alignment check.
+- The mask operand, declared when ``s_iss_vm`` is 0, is v0 at EEW 1.
+
+Body ranges
+~~~~~~~~~~~
+
+The body range of an ordinary operand or destination at EEW is groups
+floor(vstart x EEW / DLEN) to ceil(vl x EEW / DLEN) - 1, with EEW 1 for the
+mask layout. It is empty when vstart is at or above vl.
+
+- An element-0 source has group 0 as its body, whatever vl and vstart are,
+  because vmv.x.s and vfmv.f.s read element 0 even when vl is 0.
+- An element-0 destination has group 0 as its body when vstart is 0 and vl is
+  not 0, and is empty otherwise.
+
+Reads
+~~~~~
+
+Each operand is read in increasing group order, each group of its body range
+once, through any read port. A read of group J by instruction T returns, byte
+for byte, the value that program order gives: every byte written by an older
+instruction and none written by a younger one. The block waits until that
+value is there:
+
+- RAW: the read is eligible once every older instruction that writes the
+  same register group byte has closed the group. It is eligible in the cycle
+  after the closing write is accepted.
+- A read of a row with a restore pending waits until the restore is written.
+
+An eligible read is granted within 2 x NR cycles. A dependent read is granted
+in the cycle after its producer's closing write is accepted, unless a request
+of an older instruction, or one that has waited NR cycles, wins its bank that
+cycle. The read of a killed tag that was granted before the kill still returns
+data, which the requester drops.
+
+Writes
+~~~~~~
+
+A write names its destination group J. Groups may be written in any order,
+and one group may be written more than once. All writes of one (tag, group)
+come through one port, in order, and the write with ``s_wr_last`` (or
+``s_ld_last``) closes the group. Every group of the destination body gets a
+closing write, even when all its elements are disabled. Groups outside the
+body are closed from issue.
+
+A write is accepted when it enters the block's write queue: at the handshake
+for a write port, and when it leaves the transfer buffer for the load port.
+A write to a group of register r is accepted only when:
+
+- WAW: every older instruction that writes the same group has closed it.
+- WAR: every older instruction reading that group through the read ports
+  has read it, and every older instruction reading it through the cross-lane
+  port has released the operand.
+
+At most one write per bank is accepted per cycle, oldest instruction first,
+then lower port number, with the load transfer buffer after the write ports.
+
+The bytes written are the element enables AND the body range [vstart, vl),
+expanded at the destination EEW:
+
+- Byte k of group J is written when its element n = (J x DBYTES + k) /
+  (EEW / 8) has vstart <= n < vl and enable bit n mod (DLEN / EEW) is set.
+- For an EEW 1 destination, byte k is written when enable bit k is set and
+  the byte holds a bit in [vstart, vl). The writer supplies the other bits of
+  such a byte.
+- For an element-0 destination, exactly the bytes of element 0 are written,
+  when enable bit 0 is set and the body is not empty.
+- Masked-off and tail elements keep their values. The agnostic policies are
+  treated as undisturbed.
+
+The load port fills a transfer buffer of eight groups, so load returns never
+take a write port. Returns leave the buffer as their bank and hazards allow,
+and returns of one (tag, group) leave in arrival order. The last free entry
+is kept for the oldest tag that still has open destination groups.
+
+Commit and retire
+~~~~~~~~~~~~~~~~~
+
+Tags commit in order, one per cycle. A committed instruction can no longer be
+killed, its undo entries are freed and its later writes are not saved. Commit
+may come before the instruction has finished. A commit in the cycle an
+instruction is issued cannot name it.
+
+The slot frees when its instruction is committed and complete: every
+destination body group closed, every operand read to the end, every
+cross-lane operand released, and no write of it left in the transfer buffer
+or the write queues. An instruction with only empty bodies is complete at
+issue. A freed slot can be issued the next cycle.
+
+Kill and fault
+~~~~~~~~~~~~~~
+
+A kill of T rolls back T and every younger instruction in flight. Their
+writes are undone, so each register they wrote returns to the value it had
+before T, and their slots are freed. Writes of T and younger tags offered in
+the kill cycle are dropped, and from the next cycle the execution units
+present none.
+
+A fault of T at element i is accepted only when T is the oldest uncommitted
+instruction. It rolls back every younger instruction and T's bytes of
+elements at or above i, at T's destination EEW. T's elements below i become
+permanent. T's pending writes are trimmed to elements below i and dropped
+when empty. The load unit raises a fault only after every group holding
+elements below i is closed, and sends nothing of T after it.
+
+Rollback done (``m_rb_valid``) reports T, the fault flag and vstart (i for a
+fault, 0 for a kill). The issuer continues with tag T. From the cycle after
+the pulse, every read sees the restored state, since a read of a row with a
+restore pending waits. ``s_kill_ready`` is low from the kill until the restore
+drain ends.
+
+- Only speculative instructions save old values. A fault of a non-speculative
+  instruction keeps all its writes, so its load unit must not write elements
+  at or above an element that may still fault.
+- A commit and a kill of the same tag in one cycle is ERR_COMMIT, and the
+  kill proceeds.
+- Rollback done comes within (live undo entries of the lane / BANKS) + 6
+  cycles of the kill handshake.
+
+Cross-lane reads
+~~~~~~~~~~~~~~~~
+
+A source declared with the cross-lane flag is read only through the
+cross-lane port. A request names element i of the operand. The response is
+the DLEN-bit window of the register group that starts at byte
+o = i x EEW / 8, with bytes past the end of the register group as zero. For
+EEW 1, o is i / 8 rounded down.
+
+The window covers groups G = o / DBYTES and G + 1. RAW applies to every group
+read. The operand is held against younger writers until the request with
+``s_xl_last`` is done, or a kill. A stream whose windows move up by one group
+or less runs at one window per cycle. A window that needs two new groups in
+one bank takes two cycles. The response comes four cycles after the ready.
+
+Protocol errors
+---------------
+
+A refused request is dropped and reported: a read or cross-lane request by
+its response, every other request on its error source one cycle after the
+handshake. A refused request is taken at once (its ready is high).
+
+============================================  ==========  ==================
+case                                          code        port
+============================================  ==========  ==================
+tag not in flight                             ERR_NOTAG   read, write, load,
+                                                          cross-lane
+operand not declared, or declared cross-lane  ERR_OPERAND read
+operand not declared, or not cross-lane       ERR_OPERAND cross-lane
+no destination declared                       ERR_OPERAND write, load
+group outside the body, or operand read to    ERR_RANGE   read
+its end
+group outside the destination body            ERR_RANGE   write, load
+element index past the register group         ERR_RANGE   cross-lane
+group not the operand's next group            ERR_ORDER   read
+request after the one with last               ERR_ORDER   cross-lane
+write to a closed group                       ERR_CLOSED  write, load
+tag not in flight or committed                ERR_KILL    kill
+fault of a tag not the oldest uncommitted     ERR_KILL    kill
+commit of a tag not the oldest uncommitted    ERR_COMMIT  commit
+commit and kill of one tag in one cycle       ERR_COMMIT  commit
+============================================  ==========  ==================
+
+When one request breaks several rules, the first row of this table that
+applies gives the code.
+
+Requests that meet
+------------------
+
+- A read and a write of one group in one cycle: the read returns the value
+  before that write when the writer is younger, and waits for it when the
+  writer is older, by the hazard rules above.
+- Two writes to one group by different instructions: accepted in program
+  order by WAW. Two writes of one instruction to one group: in port order,
+  which the writer keeps by using one port.
+- Two writes to one bank in one cycle: one is accepted, oldest instruction
+  first, then lower port number, then the load transfer buffer.
+- Two reads of one bank in one cycle: one is granted, first a request that
+  has waited NR cycles (longest wait first), then the oldest instruction,
+  then the lower port number.
+- An issue and a commit in one cycle: independent. A commit cannot name the
+  tag being issued.
+- A retire and an issue of the same tag: the issue waits one cycle.
+- A kill and any request of a killed tag in one cycle: the request is
+  dropped without an error report.
+
+Reset
+-----
+
+``rst_n`` low clears all control state and leaves register contents alone.
+While it is low every ready is low, no response is valid and
+``m_ld_tag_ready`` is zero. Responses of reads granted before the reset are
+not returned. The first cycle with ``rst_n`` high accepts an issue, whose
+expected tag is 0. Register contents after reset are whatever they were, or
+undefined after power-up, so the testbench writes every register before it
+checks one.
+
+Performance events
+------------------
+
+Every performance output is a one-cycle pulse.
+
+- ``m_perf_rd_grant[p]``: port p was granted a valid read.
+- ``m_perf_rd_conflict[p]``: port p held an eligible read that was not
+  granted because another request won its bank.
+- ``m_perf_rd_hazard[p]``: port p held a read that RAW or a pending restore
+  made ineligible.
+- The bank conflict rate of a run is the sum of conflict pulses over the sum
+  of grant and conflict pulses.

@@ -1,0 +1,104 @@
+// Reference model imports, shared by every testbench that checks against it.
+// Data buses are passed at the widest build (DLEN 1,024 bits); bits above
+// the build's DLEN are zero.
+
+localparam int MODEL_DLEN = 1024;
+localparam int MODEL_DBYTES = MODEL_DLEN / 8;
+
+// CONFIGURATION
+import "DPI-C" function void dvr_model_init(
+  input int vlen,
+  input int lanes,
+  input int banks,
+  input int elen,
+  input int nr,
+  input int nw,
+  input int undo_depth,
+  input int nregs
+);
+
+// RESET
+// Called in every cycle that rst_n is sampled low. In-flight instructions
+// are dropped and every byte they wrote becomes unknown.
+import "DPI-C" function void dvr_model_reset();
+
+// ISSUE
+// Called at an issue handshake. Returns the expected error code, 0 when
+// the instruction is accepted. The expected tag is consumed either way.
+import "DPI-C" function int dvr_model_issue(
+  input int tag,
+  input int spec,
+  input int vsew,
+  input int vlmul,
+  input int vill,
+  input int vl,
+  input int vstart,
+  input int vm,
+  input int src_en,
+  input int src_reg0,
+  input int src_reg1,
+  input int src_reg2,
+  input int src_eew0,
+  input int src_eew1,
+  input int src_eew2,
+  input int src_xlane,
+  input int src_elem0,
+  input int vd_en,
+  input int vd_reg,
+  input int vd_eew,
+  input int vd_elem0
+);
+import "DPI-C" function int dvr_model_expected_tag();
+
+// READ
+// Called at a read grant. Returns the expected error code, and the program
+// order value of the group with a mask of the bytes whose value is known.
+import "DPI-C" function int dvr_model_read(
+  input int tag,
+  input int opnd,
+  input int group,
+  output bit [MODEL_DLEN-1:0] data,
+  output bit [MODEL_DBYTES-1:0] known
+);
+
+// WRITE
+// Called at a write-port or load-port handshake (port -1 is the load port).
+// Returns the expected error code.
+import "DPI-C" function int dvr_model_write(
+  input int tag,
+  input int group,
+  input bit [MODEL_DLEN-1:0] data,
+  input bit [MODEL_DBYTES-1:0] elem_en,
+  input int last,
+  input int port
+);
+
+// COMMIT AND KILL
+import "DPI-C" function int dvr_model_commit(input int tag);
+import "DPI-C" function int dvr_model_kill(
+  input int tag,
+  input int fault,
+  input int index
+);
+
+// CROSS-LANE
+import "DPI-C" function int dvr_model_xlane(
+  input int tag,
+  input int opnd,
+  input int index,
+  input int last,
+  output bit [MODEL_DLEN-1:0] data,
+  output bit [MODEL_DBYTES-1:0] known
+);
+
+// STATE
+// Architectural value of group g of register r: every instruction that is
+// committed and complete, with the known mask.
+import "DPI-C" function void dvr_model_peek(
+  input int reg_num,
+  input int group,
+  output bit [MODEL_DLEN-1:0] data,
+  output bit [MODEL_DBYTES-1:0] known
+);
+import "DPI-C" function int dvr_model_in_flight();
+import "DPI-C" function int dvr_model_errors();

@@ -17,14 +17,22 @@ import "DPI-C" function void dvr_model_init(
   input int nregs
 );
 
-// RESET
+// RESET AND CLOCK
 // Called in every cycle that rst_n is sampled low. In-flight instructions
-// are dropped and every byte they wrote becomes unknown.
+// are dropped and every byte they wrote becomes unknown, as do bytes still
+// being restored and bytes retired within the last 256 model cycles.
 import "DPI-C" function void dvr_model_reset();
+
+// Called once per cycle with rst_n high, after the other calls of that
+// cycle. A cycle with s_kill_ready high and no kill ends the restore drain.
+import "DPI-C" function void dvr_model_cycle(input int kill_ready);
 
 // ISSUE
 // Called at an issue handshake. Returns the expected error code, 0 when
 // the instruction is accepted. The expected tag is consumed either way.
+// Returns -1, and changes nothing, when the model still holds the expected
+// tag, which is a testbench bug. Every function returns -2 when the model
+// was not configured.
 import "DPI-C" function int dvr_model_issue(
   input int tag,
   input int spec,
@@ -53,6 +61,7 @@ import "DPI-C" function int dvr_model_expected_tag();
 // READ
 // Called at a read grant. Returns the expected error code, and the program
 // order value of the group with a mask of the bytes whose value is known.
+// A refused read gives zero data with every byte of DLEN known.
 import "DPI-C" function int dvr_model_read(
   input int tag,
   input int opnd,
@@ -74,6 +83,8 @@ import "DPI-C" function int dvr_model_write(
 );
 
 // COMMIT AND KILL
+// In one cycle, call the reads and cross-lane requests first, then the
+// writes, the issue, the kill and the commit last.
 import "DPI-C" function int dvr_model_commit(input int tag);
 import "DPI-C" function int dvr_model_kill(
   input int tag,

@@ -155,10 +155,10 @@ body_hi       out   GRP_W+1   one past the last body group; empty when
 dvr_ram
 ~~~~~~~
 
-Parameters DEPTH and WIDTH (a multiple of 8). Flops when DEPTH x WIDTH is
-4,096 bits or less or no macro shape fits; otherwise fakeregfile 64x64 when
-DEPTH is 64, or 128x64 macros stacked in depth when DEPTH is a multiple of
-128 and WIDTH is 64.
+Parameters DEPTH and WIDTH (a multiple of 8). A register-file macro is used
+when WIDTH is 64 and DEPTH is 64 (one fakeregfile 64x64) or a multiple of 128
+(fakeregfile 128x64 macros stacked in depth). Flops are used otherwise, which
+keeps every flop array at 32 x 64 bits or less.
 
 ============  ====  ============  =======================================
 port          dir   width         meaning

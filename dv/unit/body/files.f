@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/dvr_body.v
+dv/unit/body/tb_body.sv

@@ -1,0 +1,491 @@
+module tb #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+);
+
+  `include "dvr_defs.vh"
+
+  localparam int WORD_BITS = 8 * LANE_BYTES;
+  localparam int WAIT_BOUND = 2 * NR;
+  localparam int RUN_CYCLES = 60000;
+  localparam int DRAIN_CYCLES = 4 * NR + 8;
+  localparam int WATCHDOG_CYCLES = RUN_CYCLES + 1000;
+  localparam int HOT_ROWS = (ROWS < 4) ? ROWS : 4;
+
+  // TRAFFIC PHASES
+  localparam int RANDOM_END = RUN_CYCLES / 3;
+  localparam int HOT_END = 2 * RUN_CYCLES / 3;
+  localparam int HOT1_END = RANDOM_END + (HOT_END - RANDOM_END) / 3;
+  localparam int HOT2_END = RANDOM_END + 2 * (HOT_END - RANDOM_END) / 3;
+  localparam int BURST_END = 3 * RUN_CYCLES / 4;
+  localparam int BURST_PERIOD = 2 * NR + 4;
+
+  localparam int PH_IDLE = 0;
+  localparam int PH_RANDOM = 1;
+  localparam int PH_HOT1 = 2;
+  localparam int PH_HOT2 = 3;
+  localparam int PH_HOT3 = 4;
+  localparam int PH_BURST = 5;
+
+  // Two resets in mid-traffic, in the hot and in the mixed phase
+  localparam int RESET1_AT = RUN_CYCLES / 2;
+  localparam int RESET1_LEN = 1;
+  localparam int RESET2_AT = 5 * RUN_CYCLES / 6;
+  localparam int RESET2_LEN = 3;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= WATCHDOG_CYCLES) begin
+      $error("watchdog: test still running after %0d cycles", cycle);
+      $fatal(1, "tb_rdarb failed");
+    end
+  end
+
+  // DUT
+  logic [NR-1:0] rd_req = '0;
+  logic [NR-1:0] rd_drop = '0;
+  logic [NR*ERR_W-1:0] rd_err_code = '0;
+  logic [NR*BANK_W-1:0] rd_bank = '0;
+  logic [NR*ROW_W-1:0] rd_row = '0;
+  logic [NR*TAG_W-1:0] rd_age = '0;
+  logic [NR-1:0] rd_grant;
+  logic [BANKS-1:0] bank_rd_en;
+  logic [BANKS*ROW_W-1:0] bank_rd_row;
+  logic [BANKS*WORD_BITS-1:0] bank_rd_data;
+  logic [BANKS*ROW_W-1:0] byp_row;
+  logic [BANKS*WORD_BITS-1:0] byp_data;
+  logic [BANKS*LANE_BYTES-1:0] byp_be;
+  logic [NR-1:0] resp_valid;
+  logic [NR*WORD_BITS-1:0] resp_data;
+  logic [NR-1:0] resp_err;
+  logic [NR*ERR_W-1:0] resp_err_code;
+
+  dvr_rdarb #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_req(rd_req),
+      .rd_drop(rd_drop),
+      .rd_err_code(rd_err_code),
+      .rd_bank(rd_bank),
+      .rd_row(rd_row),
+      .rd_age(rd_age),
+      .rd_grant(rd_grant),
+      .bank_rd_en(bank_rd_en),
+      .bank_rd_row(bank_rd_row),
+      .bank_rd_data(bank_rd_data),
+      .byp_row(byp_row),
+      .byp_data(byp_data),
+      .byp_be(byp_be),
+      .resp_valid(resp_valid),
+      .resp_data(resp_data),
+      .resp_err(resp_err),
+      .resp_err_code(resp_err_code)
+  );
+
+  task automatic fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    $fatal(1, "tb_rdarb failed");
+  endtask
+
+  function automatic logic [WORD_BITS-1:0] merge_bytes(
+      logic [WORD_BITS-1:0] old_word, logic [WORD_BITS-1:0] new_word, logic [LANE_BYTES-1:0] be);
+    logic [WORD_BITS-1:0] result;
+    result = old_word;
+    for (int k = 0; k < LANE_BYTES; k++) begin
+      if (be[k]) result[k*8+:8] = new_word[k*8+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic int pick_row();
+    if ($urandom_range(99) < 70) return $urandom_range(HOT_ROWS - 1);
+    return $urandom_range(ROWS - 1);
+  endfunction
+
+  // BANKS
+  // Behavioural 1R1W banks with a registered read that returns the old word
+  // when the row is written in the same cycle.
+  logic [WORD_BITS-1:0] mem[BANKS][ROWS];
+  logic [WORD_BITS-1:0] bank_out[BANKS];
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_out
+    assign bank_rd_data[b*WORD_BITS+:WORD_BITS] = bank_out[b];
+  end
+
+  // WRITE QUEUES
+  // One queue per bank. The head writes its bank on a random subset of
+  // cycles, so several writes to one row can be queued at once.
+  int wq_count[BANKS];
+  logic [ROW_W-1:0] wq_row[BANKS][WQ_DEPTH];
+  logic [WORD_BITS-1:0] wq_data[BANKS][WQ_DEPTH];
+  logic [LANE_BYTES-1:0] wq_be[BANKS][WQ_DEPTH];
+
+  // Overlay of every queued write to the row read, in queue order
+  always_comb begin
+    byp_data = '0;
+    byp_be   = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < WQ_DEPTH; i++) begin
+        if (i < wq_count[b] && wq_row[b][i] == byp_row[b*ROW_W+:ROW_W]) begin
+          for (int k = 0; k < LANE_BYTES; k++) begin
+            if (wq_be[b][i][k]) begin
+              byp_data[b*WORD_BITS+k*8+:8] = wq_data[b][i][k*8+:8];
+              byp_be[b*LANE_BYTES+k] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ARCHITECTURAL VALUE
+  // Every queued write is applied here when it is pushed, so this is the
+  // value a read must return in the cycle the bank is read.
+  logic [WORD_BITS-1:0] arch[BANKS][ROWS];
+
+  initial begin
+    for (int b = 0; b < BANKS; b++) begin
+      wq_count[b] = 0;
+      for (int r = 0; r < ROWS; r++) begin
+        mem[b][r]  = {$urandom, $urandom};
+        arch[b][r] = mem[b][r];
+      end
+    end
+  end
+
+  // EXPECTED RESPONSES
+  // Stage s holds the grants of s + 1 cycles ago.
+  logic [NR-1:0] exp_valid[RD_LATENCY];
+  logic [NR-1:0] exp_drop[RD_LATENCY];
+  logic [ERR_W-1:0] exp_code[RD_LATENCY][NR];
+  logic [BANK_W-1:0] exp_bank[RD_LATENCY][NR];
+  logic [ROW_W-1:0] exp_row[RD_LATENCY][NR];
+  logic [WORD_BITS-1:0] exp_data[RD_LATENCY][NR];
+
+  // COVERAGE
+  int n_resp = 0;
+  int n_drop_resp = 0;
+  int n_urgent_grant = 0;
+  int n_multi_urgent = 0;
+  int n_overlay = 0;
+  int n_partial_overlay = 0;
+  int n_reset_cycles = 0;
+  int n_reset_inflight = 0;
+  int max_wait = 0;
+
+  int wait_cycles[NR];
+  logic stop_traffic = 1'b0;
+
+  initial begin
+    for (int s = 0; s < RD_LATENCY; s++) begin
+      exp_valid[s] = '0;
+      exp_drop[s]  = '0;
+    end
+    for (int p = 0; p < NR; p++) wait_cycles[p] = 0;
+  end
+
+  // RESET SCHEDULE
+  always @(posedge clk) begin
+    if (cycle < 3) rst_n <= 1'b0;
+    else if (cycle >= RESET1_AT && cycle < RESET1_AT + RESET1_LEN) rst_n <= 1'b0;
+    else if (cycle >= RESET2_AT && cycle < RESET2_AT + RESET2_LEN) rst_n <= 1'b0;
+    else rst_n <= 1'b1;
+  end
+
+  // RESPONSE AND GRANT CHECKS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      n_reset_cycles++;
+      if (rd_grant != '0) fail("grant while reset is asserted");
+      if (resp_valid != '0) fail("response while reset is asserted");
+      for (int s = 0; s < RD_LATENCY; s++) begin
+        if (exp_valid[s] != '0) n_reset_inflight++;
+        exp_valid[s] = '0;
+        exp_drop[s]  = '0;
+      end
+      for (int p = 0; p < NR; p++) wait_cycles[p] = 0;
+    end else begin
+      // responses due now
+      for (int p = 0; p < NR; p++) begin
+        if (resp_valid[p] != exp_valid[RD_LATENCY-1][p]) begin
+          fail($sformatf(
+               "port %0d response valid %0b, expected %0b",
+               p,
+               resp_valid[p],
+               exp_valid[RD_LATENCY-1][p]
+               ));
+        end
+        if (resp_valid[p]) begin
+          n_resp++;
+          if (resp_err[p] != exp_drop[RD_LATENCY-1][p]) begin
+            fail(
+                $sformatf(
+                "port %0d response err %0b, expected %0b", p, resp_err[p], exp_drop[RD_LATENCY-1][p]
+                ));
+          end
+          if (resp_err_code[p*ERR_W+:ERR_W] != exp_code[RD_LATENCY-1][p]) begin
+            fail($sformatf(
+                 "port %0d response code %0d, expected %0d",
+                 p,
+                 resp_err_code[p*ERR_W+:ERR_W],
+                 exp_code[RD_LATENCY-1][p]
+                 ));
+          end
+          if (resp_data[p*WORD_BITS+:WORD_BITS] != exp_data[RD_LATENCY-1][p]) begin
+            fail($sformatf(
+                 "port %0d bank %0d row %0d data %h, expected %h",
+                 p,
+                 exp_bank[RD_LATENCY-1][p],
+                 exp_row[RD_LATENCY-1][p],
+                 resp_data[p*WORD_BITS+:WORD_BITS],
+                 exp_data[RD_LATENCY-1][p]
+                 ));
+          end
+          if (resp_err[p]) n_drop_resp++;
+        end
+      end
+
+      // advance the expected pipeline; reads granted last cycle see the
+      // architectural value of this cycle
+      for (int s = RD_LATENCY - 1; s > 1; s--) begin
+        exp_valid[s] = exp_valid[s-1];
+        exp_drop[s]  = exp_drop[s-1];
+        exp_code[s]  = exp_code[s-1];
+        exp_bank[s]  = exp_bank[s-1];
+        exp_row[s]   = exp_row[s-1];
+        exp_data[s]  = exp_data[s-1];
+      end
+      exp_valid[1] = exp_valid[0];
+      exp_drop[1]  = exp_drop[0];
+      exp_code[1]  = exp_code[0];
+      exp_bank[1]  = exp_bank[0];
+      exp_row[1]   = exp_row[0];
+      for (int p = 0; p < NR; p++) begin
+        if (exp_valid[0][p] && !exp_drop[0][p]) begin
+          exp_data[1][p] = arch[exp_bank[0][p]][exp_row[0][p]];
+          if (byp_be[exp_bank[0][p]*LANE_BYTES+:LANE_BYTES] != '0) n_overlay++;
+          if (byp_be[exp_bank[0][p]*LANE_BYTES+:LANE_BYTES] != '0 &&
+              byp_be[exp_bank[0][p]*LANE_BYTES+:LANE_BYTES] != '1) begin
+            n_partial_overlay++;
+          end
+        end else begin
+          exp_data[1][p] = '0;
+        end
+      end
+
+      // grants of this cycle
+      exp_valid[0] = rd_grant;
+      exp_drop[0]  = rd_drop;
+      for (int p = 0; p < NR; p++) begin
+        exp_code[0][p] = rd_drop[p] ? rd_err_code[p*ERR_W+:ERR_W] : ERR_NONE;
+        exp_bank[0][p] = rd_bank[p*BANK_W+:BANK_W];
+        exp_row[0][p]  = rd_row[p*ROW_W+:ROW_W];
+      end
+
+      for (int p = 0; p < NR; p++) begin
+        if (rd_grant[p] && !rd_req[p] && !rd_drop[p]) fail($sformatf("port %0d granted idle", p));
+        if (rd_drop[p] && !rd_grant[p]) fail($sformatf("port %0d drop not granted", p));
+        for (int q = p + 1; q < NR; q++) begin
+          if (rd_grant[p] && rd_grant[q] && rd_req[p] && rd_req[q] &&
+              rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W]) begin
+            fail($sformatf("ports %0d and %0d granted one bank", p, q));
+          end
+          if (rd_req[p] && rd_req[q] && wait_cycles[p] >= NR && wait_cycles[q] >= NR &&
+              rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W]) begin
+            n_multi_urgent++;
+          end
+        end
+      end
+
+      // fairness bound
+      for (int p = 0; p < NR; p++) begin
+        if (rd_req[p] && rd_grant[p]) begin
+          if (wait_cycles[p] >= NR) n_urgent_grant++;
+          if (wait_cycles[p] > max_wait) max_wait = wait_cycles[p];
+          wait_cycles[p] = 0;
+        end else if (rd_req[p]) begin
+          wait_cycles[p]++;
+          if (wait_cycles[p] >= WAIT_BOUND) begin
+            fail($sformatf("port %0d waited %0d cycles", p, wait_cycles[p]));
+          end
+        end else begin
+          wait_cycles[p] = 0;
+        end
+      end
+    end
+  end
+
+  // BANK AND QUEUE MODEL
+  always @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      int count;
+      logic [ROW_W-1:0] row_n[WQ_DEPTH];
+      logic [WORD_BITS-1:0] data_n[WQ_DEPTH];
+      logic [LANE_BYTES-1:0] be_n[WQ_DEPTH];
+      int row;
+      logic [WORD_BITS-1:0] data;
+      logic [LANE_BYTES-1:0] be;
+
+      if (bank_rd_en[b]) bank_out[b] <= mem[b][bank_rd_row[b*ROW_W+:ROW_W]];
+
+      count = wq_count[b];
+      for (int i = 0; i < WQ_DEPTH; i++) begin
+        row_n[i]  = wq_row[b][i];
+        data_n[i] = wq_data[b][i];
+        be_n[i]   = wq_be[b][i];
+      end
+
+      // head writes the bank
+      if (count > 0 && $urandom_range(99) < 45) begin
+        mem[b][row_n[0]] <= merge_bytes(mem[b][row_n[0]], data_n[0], be_n[0]);
+        for (int i = 0; i < WQ_DEPTH - 1; i++) begin
+          row_n[i]  = row_n[i+1];
+          data_n[i] = data_n[i+1];
+          be_n[i]   = be_n[i+1];
+        end
+        count--;
+      end
+
+      // a new write joins the tail
+      if (count < WQ_DEPTH && $urandom_range(99) < 40) begin
+        row = pick_row();
+        data = {$urandom, $urandom};
+        be = LANE_BYTES'($urandom);
+        row_n[count] = ROW_W'(row);
+        data_n[count] = data;
+        be_n[count] = be;
+        arch[b][row] = merge_bytes(arch[b][row], data, be);
+        count++;
+      end
+
+      wq_count[b] <= count;
+      for (int i = 0; i < WQ_DEPTH; i++) begin
+        wq_row[b][i]  <= row_n[i];
+        wq_data[b][i] <= data_n[i];
+        wq_be[b][i]   <= be_n[i];
+      end
+    end
+  end
+
+  // REQUESTERS
+  // A request is held unchanged until granted.
+  //  random   every bank, random ages, some drops
+  //  hot      every port on one bank, re-requesting after a random gap, with
+  //           port 0 the youngest, then the lower half of the ports the
+  //           youngest, then all ages equal
+  //  burst    every port requests bank 0 in the same cycle, port 0 the oldest
+  //           and re-requesting at once, the others the youngest, which is
+  //           the longest wait the priority allows (2 x NR - 2)
+  //  mixed    as random, with the second reset
+  always @(posedge clk) begin
+    for (int p = 0; p < NR; p++) begin
+      logic busy;
+      logic start;
+      int   phase;
+      int   burst_pos;
+
+      busy = (rd_req[p] || rd_drop[p]) && !(rst_n && rd_grant[p]);
+      burst_pos = (cycle - HOT_END) % BURST_PERIOD;
+      if (stop_traffic || cycle < 3) phase = PH_IDLE;
+      else if (cycle < RANDOM_END) phase = PH_RANDOM;
+      else if (cycle < HOT1_END) phase = PH_HOT1;
+      else if (cycle < HOT2_END) phase = PH_HOT2;
+      else if (cycle < HOT_END) phase = PH_HOT3;
+      else if (cycle < BURST_END) phase = PH_BURST;
+      else phase = PH_RANDOM;
+
+      case (phase)
+        PH_IDLE:   start = 1'b0;
+        PH_RANDOM: start = $urandom_range(99) < 55;
+        PH_BURST:  start = burst_pos == 0 || (p == 0 && burst_pos < BURST_PERIOD - 3);
+        default:   start = $urandom_range(99) < 75;
+      endcase
+
+      if (!busy) begin
+        rd_req[p]  <= 1'b0;
+        rd_drop[p] <= 1'b0;
+      end
+
+      if (!busy && start) begin
+        if (phase == PH_RANDOM && $urandom_range(99) < 10) begin
+          rd_drop[p] <= 1'b1;
+          rd_err_code[p*ERR_W+:ERR_W] <= ERR_W'($urandom_range(ERR_NOTAG, ERR_ORDER));
+        end else begin
+          rd_req[p] <= 1'b1;
+          rd_err_code[p*ERR_W+:ERR_W] <= ERR_W'($urandom);
+        end
+        rd_row[p*ROW_W+:ROW_W] <= ROW_W'(pick_row());
+        case (phase)
+          PH_HOT1: begin
+            rd_bank[p*BANK_W+:BANK_W] <= '0;
+            rd_age[p*TAG_W+:TAG_W] <= (p == 0) ? 3'd7 : 3'($urandom_range(6));
+          end
+          PH_HOT2: begin
+            rd_bank[p*BANK_W+:BANK_W] <= '1;
+            rd_age[p*TAG_W+:TAG_W] <= (p < NR / 2) ? 3'd7 : 3'($urandom_range(6));
+          end
+          PH_HOT3: begin
+            rd_bank[p*BANK_W+:BANK_W] <= '0;
+            rd_age[p*TAG_W+:TAG_W] <= 3'd3;
+          end
+          PH_BURST: begin
+            rd_bank[p*BANK_W+:BANK_W] <= '0;
+            rd_age[p*TAG_W+:TAG_W] <= (p == 0) ? 3'd0 : 3'd7;
+          end
+          default: begin
+            rd_bank[p*BANK_W+:BANK_W] <= BANK_W'($urandom_range(BANKS - 1));
+            rd_age[p*TAG_W+:TAG_W] <= 3'($urandom);
+          end
+        endcase
+      end
+    end
+  end
+
+  // END OF TEST
+  initial begin
+    wait (cycle == RUN_CYCLES);
+    stop_traffic = 1'b1;
+    wait (cycle == RUN_CYCLES + DRAIN_CYCLES);
+    @(negedge clk);
+    if (rd_req != '0 || rd_drop != '0) fail("requests left after the drain");
+    for (int s = 0; s < RD_LATENCY; s++) begin
+      if (exp_valid[s] != '0) fail("responses left after the drain");
+    end
+    $display("responses %0d, drops %0d, urgent grants %0d, urgent contention %0d", n_resp,
+             n_drop_resp, n_urgent_grant, n_multi_urgent);
+    $display("overlay reads %0d (partial %0d), reset cycles %0d, max wait %0d of bound %0d",
+             n_overlay, n_partial_overlay, n_reset_cycles, max_wait, WAIT_BOUND);
+    if (n_resp < RUN_CYCLES) fail("too few responses checked");
+    if (n_drop_resp < 100) fail("too few dropped requests checked");
+    if (n_urgent_grant < 100) fail("too few urgent grants");
+    if (n_multi_urgent < 100) fail("too few cycles with competing urgent requests");
+    if (max_wait != WAIT_BOUND - 2) fail("the longest possible wait was not reached");
+    if (n_partial_overlay < 100) fail("too few reads through a partial overlay");
+    if (n_reset_inflight < 2) fail("no reset hit reads in flight");
+    $display("PASS rdarb");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,319 @@
+// Read arbiter, bank read and bypass merge of one lane.
+
+// Every unit takes the full parameter list and the shared header.
+/* verilator lint_off UNUSEDPARAM */
+module dvr_rdarb #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    rd_req,
+    rd_drop,
+    rd_err_code,
+    rd_bank,
+    rd_row,
+    rd_age,
+    rd_grant,
+    bank_rd_en,
+    bank_rd_row,
+    bank_rd_data,
+    byp_row,
+    byp_data,
+    byp_be,
+    resp_valid,
+    resp_data,
+    resp_err,
+    resp_err_code
+);
+
+  `include "dvr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer WORD_BITS = 8 * LANE_BYTES;
+  localparam integer NREQ = NR;  // bank requesters
+  localparam integer REQ_W = $clog2(NREQ);
+  localparam integer WAIT_W = $clog2(NR + NREQ - 1);  // longest wait NR + NREQ - 2
+  localparam [WAIT_W-1:0] WAIT_MAX = {WAIT_W{1'b1}};
+  localparam [WAIT_W-1:0] WAIT_URGENT = NR[WAIT_W-1:0];
+  localparam integer KEY_W = WAIT_W + TAG_W;
+
+  // PORTS
+  input clk;
+  input rst_n;
+
+  input [NR-1:0] rd_req;
+  input [NR-1:0] rd_drop;
+  input [NR*ERR_W-1:0] rd_err_code;
+  input [NR*BANK_W-1:0] rd_bank;
+  input [NR*ROW_W-1:0] rd_row;
+  input [NR*TAG_W-1:0] rd_age;
+  output [NR-1:0] rd_grant;
+
+  output [BANKS-1:0] bank_rd_en;
+  output [BANKS*ROW_W-1:0] bank_rd_row;
+  input [BANKS*WORD_BITS-1:0] bank_rd_data;
+
+  output [BANKS*ROW_W-1:0] byp_row;
+  input [BANKS*WORD_BITS-1:0] byp_data;
+  input [BANKS*LANE_BYTES-1:0] byp_be;
+
+  output [NR-1:0] resp_valid;
+  output [NR*WORD_BITS-1:0] resp_data;
+  output [NR-1:0] resp_err;
+  output [NR*ERR_W-1:0] resp_err_code;
+
+  genvar b;
+
+  // REQUESTERS
+  wire [NREQ-1:0] req_valid = rd_req;
+  wire [NREQ*BANK_W-1:0] req_bank = rd_bank;
+  wire [NREQ*ROW_W-1:0] req_row = rd_row;
+  wire [NREQ*TAG_W-1:0] req_age = rd_age;
+
+  // WAIT COUNTERS
+  // A request that has turned urgent loses only to urgent requests that
+  // have waited at least as long, each of which is then granted and falls
+  // behind. One other requester at least took the bank while it was not
+  // urgent and cannot pass it again, so no wait exceeds NR + NREQ - 2 and the
+  // counter never saturates in use.
+  reg [NREQ*WAIT_W-1:0] wait_reg;
+  reg [NREQ*WAIT_W-1:0] wait_next;
+
+  // PRIORITY KEYS
+  // An urgent request ranks by its wait, and a waiting but not yet urgent
+  // request ranks as if it had not waited, so the age decides among those.
+  reg [NREQ-1:0] req_urgent;
+  reg [NREQ*KEY_W-1:0] req_key;
+
+  always @* begin : key_build
+    integer p;
+    for (p = 0; p < NREQ; p = p + 1) begin
+      req_urgent[p] = wait_reg[p*WAIT_W+:WAIT_W] >= WAIT_URGENT;
+      req_key[p*KEY_W+:KEY_W] = {
+        req_urgent[p] ? wait_reg[p*WAIT_W+:WAIT_W] : {WAIT_W{1'b0}}, ~req_age[p*TAG_W+:TAG_W]
+      };
+    end
+  end
+
+  // ARBITRATION
+  // Bit q of row p is set when requester q wins over p on p's bank. The key
+  // with the port number as last tiebreak is a strict order, so every bank
+  // keeps exactly one winner.
+  reg [NREQ*NREQ-1:0] req_beaten;
+  reg [NREQ-1:0] req_win;
+
+  always @* begin : arbitrate
+    integer p;
+    integer q;
+    for (p = 0; p < NREQ; p = p + 1) begin
+      for (q = 0; q < NREQ; q = q + 1) begin
+        if (q == p) begin
+          req_beaten[p*NREQ+q] = 1'b0;
+        end else if (q < p) begin
+          req_beaten[p*NREQ+q] = req_valid[q] &&
+              req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W] &&
+              req_key[q*KEY_W+:KEY_W] >= req_key[p*KEY_W+:KEY_W];
+        end else begin
+          req_beaten[p*NREQ+q] = req_valid[q] &&
+              req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W] &&
+              req_key[q*KEY_W+:KEY_W] > req_key[p*KEY_W+:KEY_W];
+        end
+      end
+      req_win[p] = req_valid[p] & ~|req_beaten[p*NREQ+:NREQ];
+    end
+  end
+
+  assign rd_grant = (req_win[NR-1:0] | rd_drop) & {NR{rst_n}};
+
+  always @* begin : wait_count
+    integer p;
+    for (p = 0; p < NREQ; p = p + 1) begin
+      if (!req_valid[p] || req_win[p]) begin
+        wait_next[p*WAIT_W+:WAIT_W] = {WAIT_W{1'b0}};
+      end else if (wait_reg[p*WAIT_W+:WAIT_W] == WAIT_MAX) begin
+        wait_next[p*WAIT_W+:WAIT_W] = WAIT_MAX;
+      end else begin
+        wait_next[p*WAIT_W+:WAIT_W] = wait_reg[p*WAIT_W+:WAIT_W] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg <= {NREQ * WAIT_W{1'b0}};
+    end else begin
+      wait_reg <= wait_next;
+    end
+  end
+
+  // STAGE 1 BANK GRANTS
+  reg [BANKS-1:0] s1_bank_valid_reg;
+  reg [BANKS-1:0] s1_bank_valid_next;
+  reg [BANKS*ROW_W-1:0] s1_bank_row_reg;
+  reg [BANKS*ROW_W-1:0] s1_bank_row_next;
+  reg [BANKS*REQ_W-1:0] s1_bank_req_reg;
+  reg [BANKS*REQ_W-1:0] s1_bank_req_next;
+
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank_grant
+      localparam [BANK_W-1:0] BANK_ID = b;
+      reg [NREQ-1:0] hit;
+
+      always @* begin : bank_grant
+        integer p;
+        s1_bank_row_next[b*ROW_W+:ROW_W] = {ROW_W{1'b0}};
+        s1_bank_req_next[b*REQ_W+:REQ_W] = {REQ_W{1'b0}};
+        for (p = 0; p < NREQ; p = p + 1) begin
+          hit[p] = req_win[p] && req_bank[p*BANK_W+:BANK_W] == BANK_ID;
+          if (hit[p]) begin
+            s1_bank_row_next[b*ROW_W+:ROW_W] = s1_bank_row_next[b*ROW_W+:ROW_W] |
+                req_row[p*ROW_W+:ROW_W];
+            s1_bank_req_next[b*REQ_W+:REQ_W] = s1_bank_req_next[b*REQ_W+:REQ_W] | p[REQ_W-1:0];
+          end
+        end
+        s1_bank_valid_next[b] = |hit;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_bank_valid_reg <= {BANKS{1'b0}};
+    end else begin
+      s1_bank_valid_reg <= s1_bank_valid_next;
+    end
+    s1_bank_row_reg <= s1_bank_row_next;
+    s1_bank_req_reg <= s1_bank_req_next;
+  end
+
+  // STAGE 1 PORT STATUS
+  reg [NR-1:0] s1_port_valid_reg;
+  reg [NR-1:0] s1_port_drop_reg;
+  reg [NR*ERR_W-1:0] s1_port_code_reg;
+  reg [NR*ERR_W-1:0] s1_port_code_next;
+
+  always @* begin : port_code
+    integer p;
+    for (p = 0; p < NR; p = p + 1) begin
+      s1_port_code_next[p*ERR_W+:ERR_W] = rd_drop[p] ? rd_err_code[p*ERR_W+:ERR_W] : ERR_NONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_port_valid_reg <= {NR{1'b0}};
+      s1_port_drop_reg  <= {NR{1'b0}};
+    end else begin
+      s1_port_valid_reg <= rd_grant;
+      s1_port_drop_reg  <= rd_drop;
+    end
+    s1_port_code_reg <= s1_port_code_next;
+  end
+
+  // STAGE 2 BANK READ AND OVERLAY
+  assign bank_rd_en  = s1_bank_valid_reg;
+  assign bank_rd_row = s1_bank_row_reg;
+  assign byp_row     = s1_bank_row_reg;
+
+  reg [BANKS-1:0] s2_bank_valid_reg;
+  reg [BANKS*REQ_W-1:0] s2_bank_req_reg;
+  reg [BANKS*WORD_BITS-1:0] s2_byp_data_reg;
+  reg [BANKS*LANE_BYTES-1:0] s2_byp_be_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_bank_valid_reg <= {BANKS{1'b0}};
+    end else begin
+      s2_bank_valid_reg <= s1_bank_valid_reg;
+    end
+  end
+
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank_overlay
+      always @(posedge clk) begin
+        if (s1_bank_valid_reg[b]) begin
+          s2_bank_req_reg[b*REQ_W+:REQ_W] <= s1_bank_req_reg[b*REQ_W+:REQ_W];
+          s2_byp_data_reg[b*WORD_BITS+:WORD_BITS] <= byp_data[b*WORD_BITS+:WORD_BITS];
+          s2_byp_be_reg[b*LANE_BYTES+:LANE_BYTES] <= byp_be[b*LANE_BYTES+:LANE_BYTES];
+        end
+      end
+    end
+  endgenerate
+
+  // STAGE 2 PORT STATUS
+  reg [NR-1:0] s2_port_valid_reg;
+  reg [NR-1:0] s2_port_drop_reg;
+  reg [NR*ERR_W-1:0] s2_port_code_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_port_valid_reg <= {NR{1'b0}};
+      s2_port_drop_reg  <= {NR{1'b0}};
+    end else begin
+      s2_port_valid_reg <= s1_port_valid_reg;
+      s2_port_drop_reg  <= s1_port_drop_reg;
+    end
+    s2_port_code_reg <= s1_port_code_reg;
+  end
+
+  // STAGE 3 MERGE
+  reg [BANKS*WORD_BITS-1:0] bank_word;
+
+  always @* begin : merge
+    integer k;
+    for (k = 0; k < BANKS * LANE_BYTES; k = k + 1) begin
+      bank_word[k*8+:8] = s2_byp_be_reg[k] ? s2_byp_data_reg[k*8+:8] : bank_rd_data[k*8+:8];
+    end
+  end
+
+  // STAGE 3 PORT STEERING
+  // A dropped request selects no bank, so its data stays zero.
+  reg [NR*WORD_BITS-1:0] resp_data_next;
+
+  always @* begin : steer
+    integer p;
+    integer j;
+    resp_data_next = {NR * WORD_BITS{1'b0}};
+    for (p = 0; p < NR; p = p + 1) begin
+      for (j = 0; j < BANKS; j = j + 1) begin
+        if (s2_bank_valid_reg[j] && s2_bank_req_reg[j*REQ_W+:REQ_W] == p[REQ_W-1:0]) begin
+          resp_data_next[p*WORD_BITS+:WORD_BITS] = resp_data_next[p*WORD_BITS+:WORD_BITS] |
+              bank_word[j*WORD_BITS+:WORD_BITS];
+        end
+      end
+    end
+  end
+
+  // RESPONSE
+  reg [NR-1:0] resp_valid_reg;
+  reg [NR*WORD_BITS-1:0] resp_data_reg;
+  reg [NR-1:0] resp_err_reg;
+  reg [NR*ERR_W-1:0] resp_err_code_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid_reg <= {NR{1'b0}};
+      resp_err_reg   <= {NR{1'b0}};
+    end else begin
+      resp_valid_reg <= s2_port_valid_reg;
+      resp_err_reg   <= s2_port_drop_reg;
+    end
+    resp_data_reg <= resp_data_next;
+    resp_err_code_reg <= s2_port_code_reg;
+  end
+
+  // The valid flop is gated with the reset, so a response already in flight
+  // when reset is asserted is not returned in the reset cycle.
+  assign resp_valid = resp_valid_reg & {NR{rst_n}};
+  assign resp_data = resp_data_reg;
+  assign resp_err = resp_err_reg;
+  assign resp_err_code = resp_err_code_reg;
+
+endmodule

@@ -322,8 +322,10 @@ mask layout. It is empty when vstart is at or above vl.
 
 - An element-0 source has group 0 as its body, whatever vl and vstart are,
   because vmv.x.s and vfmv.f.s read element 0 even when vl is 0.
-- An element-0 destination has group 0 as its body when vstart is 0 and vl is
-  not 0, and is empty otherwise.
+- An element-0 destination has group 0 as its body when vstart is below vl,
+  and is empty otherwise. Element 0 is written even when vstart is not 0,
+  because vmv.s.x and the reductions name element 0 and do nothing only when
+  vstart is at or above vl.
 
 Reads
 ~~~~~
@@ -421,6 +423,19 @@ the pulse, every read sees the restored state, since a read of a row with a
 restore pending waits. ``s_kill_ready`` is low from the kill until the restore
 drain ends.
 
+- On a fault, T's kept writes save nothing more and T's undo reservations
+  are released. Tag T is issued again only when no undo entry of its old
+  instance is live and no write of it is left in the block.
+- When several killed instructions saved the same word, the oldest saved
+  value is written back. A younger restore of that word is skipped only for
+  the bytes that an older restore of the word writes, because a fault restores
+  just the bytes of elements at or above i.
+- A save that is on its way to the log when the kill is taken is marked
+  restore-pending when it lands. Restores drain, and rollback done is raised,
+  only after every such save has landed, or the drain could write a younger
+  value over an older one.
+- A fault frees at once T's undo entries of groups that lie wholly below
+  element i, since those bytes are now permanent.
 - Only speculative instructions save old values. A fault of a non-speculative
   instruction keeps all its writes, so its load unit must not write elements
   at or above an element that may still fault.

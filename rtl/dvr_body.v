@@ -123,7 +123,7 @@ module dvr_body #(
     hi_next = {(GRP_W + 1) {1'b0}};
     if (elem0) begin
       // A source of element 0 is read even when vl is 0.
-      hi_next[0] = ~is_dest | ((vstart == {VL_W{1'b0}}) & (vl != {VL_W{1'b0}}));
+      hi_next[0] = ~is_dest | (vstart < vl);
     end else if ((eew_element | eew_mask) & (vstart < vl)) begin
       lo_next = (lo_full > GROUP_LIMIT) ? GROUP_TOP : lo_full[GRP_W:0];
       hi_next = (hi_full > GROUP_LIMIT) ? GROUP_TOP : hi_full[GRP_W:0];

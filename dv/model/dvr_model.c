@@ -100,7 +100,7 @@ static void body_range(const dvr_core *model, int eew_bits, int elem0,
   long dlen = model->dlen;
 
   if (elem0) {
-    if (!is_dest || (vstart == 0 && vl != 0)) {
+    if (!is_dest || vstart < vl) {
       *first = 0;
       *last = 0;
     } else {

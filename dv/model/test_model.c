@@ -272,6 +272,12 @@ static void test_body(void) {
   request.vstart = 1;
   add_dest(&request, 7, 2);
   request.vd_elem0 = 1;
+  expect_body(model, &request, DVR_OPND_DEST, 0, 0, __LINE__);
+
+  request = plain(model, 2, 0, 5);
+  request.vstart = 5;
+  add_dest(&request, 7, 2);
+  request.vd_elem0 = 1;
   expect_body(model, &request, DVR_OPND_DEST, 0, -1, __LINE__);
 
   request = plain(model, 2, 0, 0);
@@ -402,7 +408,7 @@ static void test_enables(void) {
 
   /* element-0 destination with an empty body is complete at issue */
   request = plain(model, 2, 0, 5);
-  request.vstart = 1;
+  request.vstart = 6;
   add_dest(&request, 6, 2);
   request.vd_elem0 = 1;
   tag = issue(model, &request);

@@ -110,7 +110,7 @@ module tb #(
     res.lo = 0;
     res.hi = 0;
     if (elem0_v) begin
-      res.hi = (dest_v && !(vstart_v == 0 && vl_v != 0)) ? 0 : 1;
+      res.hi = (dest_v && !(vstart_v < vl_v)) ? 0 : 1;
     end else if (!reserved && vstart_v < vl_v) begin
       res.lo = (vstart_v * eew_bits) / DLEN;
       res.hi = (vl_v * eew_bits + DLEN - 1) / DLEN;

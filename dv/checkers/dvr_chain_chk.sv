@@ -1,0 +1,230 @@
+module dvr_chain_chk #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    s_iss_valid,
+    s_iss_ready,
+    rd_req,
+    rd_drop,
+    rd_hazard,
+    rd_grant,
+    wr_tag,
+    wr_req,
+    wr_drop,
+    wr_accept,
+    wr_word,
+    ld_valid,
+    ld_tag,
+    ld_push,
+    ld_drop,
+    ld_tag_ready,
+    tb_free,
+    tb_cand_valid,
+    tb_cand_tag,
+    tb_cand_ok,
+    tb_cand_word,
+    tb_accept,
+    valid_reg,
+    committed_reg,
+    closed_reg,
+    expected_reg,
+    head_reg
+);
+
+  `include "dvr_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic s_iss_valid;
+  input logic s_iss_ready;
+  input logic [NR-1:0] rd_req;
+  input logic [NR-1:0] rd_drop;
+  input logic [NR-1:0] rd_hazard;
+  input logic [NR-1:0] rd_grant;
+  input logic [NW*TAG_W-1:0] wr_tag;
+  input logic [NW-1:0] wr_req;
+  input logic [NW-1:0] wr_drop;
+  input logic [NW-1:0] wr_accept;
+  input logic [NW*WORD_W-1:0] wr_word;
+  input logic ld_valid;
+  input logic [TAG_W-1:0] ld_tag;
+  input logic ld_push;
+  input logic ld_drop;
+  input logic [NSLOT-1:0] ld_tag_ready;
+  input logic [3:0] tb_free;
+  input logic tb_cand_valid;
+  input logic [TAG_W-1:0] tb_cand_tag;
+  input logic tb_cand_ok;
+  input logic [WORD_W-1:0] tb_cand_word;
+  input logic tb_accept;
+  input logic [NSLOT-1:0] valid_reg;
+  input logic [NSLOT-1:0] committed_reg;
+  input logic [NSLOT*NGRP-1:0] closed_reg;
+  input logic [TAG_W-1:0] expected_reg;
+  input logic [TAG_W-1:0] head_reg;
+
+  // SLOT WINDOW
+  // Every slot in flight lies between head and the expected tag, and head
+  // itself is in flight unless nothing is.
+  logic [TAG_W-1:0] window;
+  logic [NSLOT-1:0] in_window;
+
+  always_comb begin
+    window = expected_reg - head_reg;
+    for (int t = 0; t < NSLOT; t++) begin
+      logic [TAG_W-1:0] rank;
+      rank = TAG_W'(t) - head_reg;
+      in_window[t] = (rank < window) || (window == '0 && valid_reg[head_reg]);
+    end
+  end
+
+  // OLDEST OPEN TAG
+  // Found by walking the ranks from head, independently of the unit.
+  logic oldest_found;
+  logic [TAG_W-1:0] oldest_tag;
+
+  always_comb begin
+    oldest_found = 1'b0;
+    oldest_tag   = '0;
+    for (int r = 0; r < NSLOT; r++) begin
+      logic [TAG_W-1:0] t;
+      t = head_reg + TAG_W'(r);
+      if (!oldest_found && valid_reg[t] && !(&closed_reg[t*NGRP+:NGRP])) begin
+        oldest_found = 1'b1;
+        oldest_tag   = t;
+      end
+    end
+  end
+
+  // RESET
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !s_iss_ready && rd_req == '0 && rd_drop == '0 && wr_req == '0 && wr_drop == '0 &&
+      !ld_push && !ld_drop && ld_tag_ready == '0 && !tb_cand_ok);
+
+  // ISSUE ORDER
+  a_issue_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_iss_valid && s_iss_ready |-> !valid_reg[expected_reg]);
+
+  a_issue_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_iss_valid && s_iss_ready |=> expected_reg == $past(
+      expected_reg
+  ) + 1'b1 && valid_reg[$past(
+      expected_reg
+  )]);
+
+  a_expected_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && !(s_iss_valid && s_iss_ready) |=> expected_reg == $past(
+      expected_reg
+  ));
+
+  a_head_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_reg != '0 |-> valid_reg[head_reg]);
+
+  a_head_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_reg == '0 |-> head_reg == expected_reg);
+
+  a_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_reg & ~in_window) == '0);
+
+  // LOAD PROGRESS
+  a_oldest_load_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oldest_found && tb_free != 4'd0 |-> ld_tag_ready[oldest_tag]);
+
+  a_ld_tag_ready_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (ld_tag_ready & ~valid_reg) == '0);
+
+  a_ld_push_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_push |-> ld_valid && ld_tag_ready[ld_tag] && !ld_drop);
+
+  a_ld_drop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_drop |-> ld_valid);
+
+  // TRANSFER BUFFER CANDIDATE
+  a_tb_accept_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_accept |-> tb_cand_ok);
+
+  a_tb_ok_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_cand_ok |-> tb_cand_valid && valid_reg[tb_cand_tag]);
+
+  // READ PORTS
+  for (genvar p = 0; p < NR; p++) begin : g_rd
+    a_req_drop_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {rd_req[p], rd_drop[p], rd_hazard[p]}
+    ));
+
+    a_grant_has_request :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_grant[p] |-> rd_req[p] || rd_drop[p]);
+  end
+
+  // WRITE PORTS
+  for (genvar p = 0; p < NW; p++) begin : g_wr
+    a_req_drop_exclusive :
+    assert property (@(posedge clk) disable iff (!rst_n) !(wr_req[p] && wr_drop[p]));
+
+    a_accept_has_request :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_accept[p] |-> wr_req[p]);
+
+    for (genvar q = p + 1; q < NW; q++) begin : g_pair
+      a_one_writer_per_word :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_accept[p] && wr_accept[q] && wr_word[p*WORD_W+:WORD_W] == wr_word[q*WORD_W+:WORD_W]
+          |-> wr_tag[p*TAG_W+:TAG_W] == wr_tag[q*TAG_W+:TAG_W]);
+    end
+
+    a_one_writer_per_word_tb :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_accept[p] && tb_accept && wr_word[p*WORD_W+:WORD_W] == tb_cand_word
+        |-> wr_tag[p*TAG_W+:TAG_W] == tb_cand_tag);
+  end
+
+  // SLOT LIFE
+  for (genvar s = 0; s < NSLOT; s++) begin : g_slot
+    a_closed_never_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && valid_reg[s] ##1 valid_reg[s] |->
+        (closed_reg[s*NGRP+:NGRP] & $past(
+        closed_reg[s*NGRP+:NGRP]
+    )) == $past(
+        closed_reg[s*NGRP+:NGRP]
+    ));
+
+    a_retire_committed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && valid_reg[s] ##1 !valid_reg[s] |-> $past(
+        committed_reg[s]
+    ));
+
+    a_commit_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && valid_reg[s] && committed_reg[s] ##1 valid_reg[s] |-> committed_reg[s]);
+  end
+
+endmodule
+
+bind dvr_chain dvr_chain_chk #(
+    .VLEN(VLEN),
+    .LANES(LANES),
+    .BANKS(BANKS),
+    .ELEN(ELEN),
+    .NR(NR),
+    .NW(NW),
+    .UNDO_DEPTH(UNDO_DEPTH),
+    .NREGS(NREGS)
+) u_chk (.*);

@@ -1,0 +1,1697 @@
+module tb #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+);
+
+  `include "dvr_defs.vh"
+
+  localparam int TRAFFIC_CYCLES = 40000;
+  localparam int DRAIN_LIMIT = 5000;
+  localparam int STALL_LIMIT = 4000;
+  localparam int WATCHDOG_CYCLES = 80000;
+  localparam int MAX_ERRORS = 5;
+  localparam int MAX_BUFFER = 8;
+
+  // DEVICE PORTS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic s_iss_valid;
+  logic s_iss_ready;
+  logic [TAG_W-1:0] s_iss_tag;
+  logic s_iss_spec;
+  logic [2:0] s_iss_vsew;
+  logic [2:0] s_iss_vlmul;
+  logic s_iss_vill;
+  logic [VL_W-1:0] s_iss_vl;
+  logic [VL_W-1:0] s_iss_vstart;
+  logic s_iss_vm;
+  logic [2:0] s_iss_src_en;
+  logic [3*REG_W-1:0] s_iss_src_reg;
+  logic [8:0] s_iss_src_eew;
+  logic [2:0] s_iss_src_xlane;
+  logic [2:0] s_iss_src_elem0;
+  logic s_iss_vd_en;
+  logic [REG_W-1:0] s_iss_vd_reg;
+  logic [2:0] s_iss_vd_eew;
+  logic s_iss_vd_elem0;
+  logic s_cmt_valid;
+  logic [TAG_W-1:0] s_cmt_tag;
+  logic s_kill_valid;
+  logic s_kill_ready;
+  logic [TAG_W-1:0] s_kill_tag;
+  logic s_kill_fault;
+  logic [VL_W-1:0] s_kill_index;
+  logic m_rb_valid;
+  logic [TAG_W-1:0] m_rb_tag;
+  logic m_rb_fault;
+  logic [VL_W-1:0] m_rb_vstart;
+  logic [NR-1:0] rd_valid;
+  logic [NR*TAG_W-1:0] rd_tag;
+  logic [NR*OPND_W-1:0] rd_opnd;
+  logic [NR*GRP_W-1:0] rd_group;
+  logic [NR-1:0] rd_req;
+  logic [NR-1:0] rd_drop;
+  logic [NR*ERR_W-1:0] rd_err_code;
+  logic [NR-1:0] rd_hazard;
+  logic [NR*BANK_W-1:0] rd_bank;
+  logic [NR*ROW_W-1:0] rd_row;
+  logic [NR*TAG_W-1:0] rd_age;
+  logic [NR-1:0] rd_grant;
+  logic [NW-1:0] wr_valid;
+  logic [NW*TAG_W-1:0] wr_tag;
+  logic [NW*GRP_W-1:0] wr_group;
+  logic [NW*DBYTES-1:0] wr_elem_en;
+  logic [NW-1:0] wr_last;
+  logic [NW-1:0] wr_req;
+  logic [NW-1:0] wr_drop;
+  logic [NW*BANK_W-1:0] wr_bank;
+  logic [NW*ROW_W-1:0] wr_row;
+  logic [NW*TAG_W-1:0] wr_age;
+  logic [NW*DBYTES-1:0] wr_be;
+  logic [NW-1:0] wr_accept;
+  logic ld_valid;
+  logic [TAG_W-1:0] ld_tag;
+  logic [GRP_W-1:0] ld_group;
+  logic [DBYTES-1:0] ld_elem_en;
+  logic ld_last;
+  logic ld_push;
+  logic ld_drop;
+  logic [BANK_W-1:0] ld_bank;
+  logic [ROW_W-1:0] ld_row;
+  logic [DBYTES-1:0] ld_be;
+  logic [NSLOT-1:0] ld_tag_ready;
+  logic [3:0] tb_free;
+  logic tb_cand_valid;
+  logic [TAG_W-1:0] tb_cand_tag;
+  logic [GRP_W-1:0] tb_cand_group;
+  logic tb_cand_last;
+  logic tb_cand_ok;
+  logic [TAG_W-1:0] tb_cand_age;
+  logic tb_accept;
+  logic [NSLOT-1:0] tag_busy;
+  logic [TAG_W-1:0] head_tag;
+  logic [NSRC-1:0] err_valid;
+  logic [NSRC*ERR_W-1:0] err_code;
+  logic [NSRC*TAG_W-1:0] err_tag;
+  logic perf_iss_undo_stall;
+  logic perf_rollback;
+  logic perf_drain;
+
+  dvr_chain #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_dut (
+      .*
+  );
+
+  always #5 clk = ~clk;
+
+  // FAILURES
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+    if (errors >= MAX_ERRORS) $fatal(1, "FAIL tb_chain: %0d errors", errors);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL tb_chain: watchdog after %0d cycles", cycle);
+  end
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // REFERENCE MODEL
+  // Age is kept as an issue sequence number and words as register x WPR +
+  // group, so the model shares none of the unit's rank or bitmap arithmetic.
+  bit m_valid[NSLOT];
+  bit m_committed[NSLOT];
+  longint m_seq[NSLOT];
+  longint m_seq_next;
+  int m_expected;
+  bit m_has_dest[NSLOT];
+  int m_vd_reg[NSLOT];
+  int m_vd_eew[NSLOT];
+  bit m_vd_elem0[NSLOT];
+  int m_vl[NSLOT];
+  int m_vstart[NSLOT];
+  int m_dlo[NSLOT];
+  int m_dhi[NSLOT];
+  bit m_closed[NSLOT][NGRP];
+  bit m_ldlast[NSLOT][NGRP];
+  bit m_op_rd[NSLOT][NOPND];  // read through the read ports
+  int m_op_reg[NSLOT][NOPND];
+  int m_op_lo[NSLOT][NOPND];
+  int m_op_hi[NSLOT][NOPND];
+  int m_op_ptr[NSLOT][NOPND];
+
+  // Errors expected on the status port in the next cycle
+  bit e_valid[NSRC];
+  int e_code[NSRC];
+  int e_tag[NSRC];
+
+  function automatic int eew_bits(int eew);
+    return (eew == 4) ? 1 : (8 << eew);
+  endfunction
+
+  function automatic void m_body(input int eew, input bit elem0, input bit is_dest, input int vl,
+                                 input int vstart, output int lo, output int hi);
+    int b;
+    lo = 0;
+    hi = 0;
+    if (elem0) begin
+      if (!is_dest || vstart < vl) hi = 1;
+    end else if (vstart < vl) begin
+      b  = eew_bits(eew);
+      lo = (vstart * b) / DLEN;
+      hi = (vl * b + DLEN - 1) / DLEN;
+    end
+  endfunction
+
+  function automatic void m_reset();
+    for (int s = 0; s < NSLOT; s++) begin
+      m_valid[s] = 0;
+      m_committed[s] = 0;
+    end
+    m_expected = 0;
+    for (int n = 0; n < NSRC; n++) e_valid[n] = 0;
+  endfunction
+
+  function automatic bit m_older(int s, int t);
+    return m_valid[s] && m_seq[s] < m_seq[t];
+  endfunction
+
+  function automatic int m_head();
+    int h = m_expected;
+    longint best = -1;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (m_valid[s] && (best < 0 || m_seq[s] < best)) begin
+        best = m_seq[s];
+        h = s;
+      end
+    end
+    return h;
+  endfunction
+
+  function automatic int m_rank(int t);
+    return (t - m_head() + NSLOT) % NSLOT;
+  endfunction
+
+  function automatic bit m_dest_open(int s);
+    if (!m_valid[s] || !m_has_dest[s]) return 0;
+    for (int g = m_dlo[s]; g < m_dhi[s]; g++) if (!m_closed[s][g]) return 1;
+    return 0;
+  endfunction
+
+  function automatic int m_oldest_open();
+    int o = -1;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (m_dest_open(s) && (o < 0 || m_seq[s] < m_seq[o])) o = s;
+    end
+    return o;
+  endfunction
+
+  function automatic int m_oldest_uncommitted();
+    int o = -1;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (m_valid[s] && !m_committed[s] && (o < 0 || m_seq[s] < m_seq[o])) o = s;
+    end
+    return o;
+  endfunction
+
+  // Bank map of register r, group g of that register
+  function automatic void m_map(input int base, input int group, output int bank, output int row);
+    int r, g, a, shift, x, skew;
+    r = base + group / WPR;
+    g = group % WPR;
+    a = r * WPR + g;
+    row = a / BANKS;
+    shift = 0;
+    while ((1 << shift) < BANKS / WPR) shift++;
+    x = r >> shift;
+    skew = 0;
+    while (x > 0) begin
+      skew += x % BANKS;
+      x /= BANKS;
+    end
+    bank = (a + skew) % BANKS;
+  endfunction
+
+  // RAW and WAW: an older destination with the word in an open body group
+  function automatic bit m_writer_open(int t, int word);
+    for (int s = 0; s < NSLOT; s++) begin
+      if (!m_older(s, t) || !m_has_dest[s]) continue;
+      for (int g = m_dlo[s]; g < m_dhi[s]; g++) begin
+        if (!m_closed[s][g] && m_vd_reg[s] * WPR + g == word) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // WAR: an older read operand that still has the word ahead of its pointer
+  function automatic bit m_reader_ahead(int t, int word);
+    for (int s = 0; s < NSLOT; s++) begin
+      if (!m_older(s, t)) continue;
+      for (int o = 0; o < NOPND; o++) begin
+        if (!m_op_rd[s][o]) continue;
+        if (word >= m_op_reg[s][o] * WPR + m_op_ptr[s][o] && word < m_op_reg[s][o] * WPR + m_op_hi[s][o])
+          return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int m_read_code(int t, int o, int j);
+    if (!m_valid[t]) return ERR_NOTAG;
+    if (!m_op_rd[t][o]) return ERR_OPERAND;
+    if (j < m_op_lo[t][o] || j >= m_op_hi[t][o] || m_op_ptr[t][o] >= m_op_hi[t][o])
+      return ERR_RANGE;
+    if (j != m_op_ptr[t][o]) return ERR_ORDER;
+    return ERR_NONE;
+  endfunction
+
+  function automatic int m_write_code(int t, int j, bit load);
+    if (!m_valid[t]) return ERR_NOTAG;
+    if (!m_has_dest[t]) return ERR_OPERAND;
+    if (j < m_dlo[t] || j >= m_dhi[t]) return ERR_RANGE;
+    if (m_closed[t][j] || (load && m_ldlast[t][j])) return ERR_CLOSED;
+    return ERR_NONE;
+  endfunction
+
+  // Bytes written, element by element
+  function automatic logic [DBYTES-1:0] m_be(int t, int j, logic [DBYTES-1:0] en);
+    logic [DBYTES-1:0] be;
+    int eew, vl, vstart, size, n, bit_index;
+    bit hit;
+    eew = m_vd_eew[t];
+    vl = m_vl[t];
+    vstart = m_vstart[t];
+    be = '0;
+    for (int k = 0; k < DBYTES; k++) begin
+      if (m_vd_elem0[t]) begin
+        size  = (eew == 4) ? 1 : (1 << eew);
+        be[k] = j == 0 && k < size && en[0] && vstart < vl;
+      end else if (eew == 4) begin
+        hit = 0;
+        for (int b = 0; b < 8; b++) begin
+          bit_index = (j * DBYTES + k) * 8 + b;
+          if (bit_index >= vstart && bit_index < vl) hit = 1;
+        end
+        be[k] = en[k] && hit;
+      end else begin
+        size  = 1 << eew;
+        n     = (j * DBYTES + k) / size;
+        be[k] = n >= vstart && n < vl && en[n%(DBYTES/size)];
+      end
+    end
+    return be;
+  endfunction
+
+  function automatic bit m_complete(int t);
+    if (!m_committed[t] || tag_busy[t]) return 0;
+    if (m_dest_open(t)) return 0;
+    for (int o = 0; o < NOPND; o++) if (m_op_rd[t][o] && m_op_ptr[t][o] < m_op_hi[t][o]) return 0;
+    return 1;
+  endfunction
+
+  function automatic logic [NSLOT-1:0] m_ld_ready();
+    logic [NSLOT-1:0] ready;
+    int oldest;
+    oldest = m_oldest_open();
+    for (int t = 0; t < NSLOT; t++) begin
+      ready[t] = rst_n && m_valid[t] && (tb_free >= 2 || (tb_free == 1 && t == oldest));
+    end
+    return ready;
+  endfunction
+
+  // Issue checks on the descriptor now on the issue port
+  function automatic int m_issue_code();
+    bit decl [5];
+    int eew  [5];
+    bit elem0[5];
+    int base [5];
+    int sew, lmul8, num, emul, vlmax;
+    for (int i = 0; i < 3; i++) begin
+      decl[i]  = s_iss_src_en[i];
+      eew[i]   = s_iss_src_eew[3*i+:3];
+      elem0[i] = s_iss_src_elem0[i];
+      base[i]  = s_iss_src_reg[REG_W*i+:REG_W];
+    end
+    decl[3]  = !s_iss_vm;
+    eew[3]   = 4;
+    elem0[3] = 0;
+    base[3]  = 0;
+    decl[4]  = s_iss_vd_en;
+    eew[4]   = s_iss_vd_eew;
+    elem0[4] = s_iss_vd_elem0;
+    base[4]  = s_iss_vd_reg;
+
+    if (s_iss_vill || s_iss_vsew > 3 || s_iss_vlmul == 3'b100) return ERR_VILL;
+    sew   = 8 << s_iss_vsew;
+    lmul8 = (s_iss_vlmul < 4) ? (8 << s_iss_vlmul) : (8 >> (8 - s_iss_vlmul));
+    if (sew > ELEN) return ERR_SEW;
+    for (int i = 0; i < 5; i++) begin
+      if (decl[i] && (eew[i] > 4 || (eew[i] < 4 && (8 << eew[i]) > ELEN))) return ERR_SEW;
+    end
+    for (int i = 0; i < 5; i++) begin
+      if (!decl[i] || eew[i] == 4 || elem0[i]) continue;
+      num = lmul8 * (8 << eew[i]);  // EMUL x 8 x SEW
+      if (num < sew || num > 64 * sew) return ERR_EMUL;
+    end
+    for (int i = 0; i < 5; i++) begin
+      if (!decl[i] || eew[i] == 4 || elem0[i]) continue;
+      emul = lmul8 * (8 << eew[i]) / sew / 8;
+      if (emul >= 1 && (base[i] % emul != 0 || base[i] + emul > NREGS)) return ERR_ALIGN;
+    end
+    vlmax = lmul8 * VLEN / (8 * sew);
+    if (s_iss_vl > vlmax) return ERR_VL;
+    if (s_iss_tag != m_expected) return ERR_TAG;
+    if (!s_iss_spec) begin
+      for (int s = 0; s < NSLOT; s++) if (m_valid[s] && !m_committed[s]) return ERR_NONSPEC;
+    end
+    return ERR_NONE;
+  endfunction
+
+  // REQUESTER AND LANE MODELS
+  bit g_is_load[NSLOT];
+  int g_port[NSLOT][NGRP];  // write port of each destination group
+  int g_left[NSLOT][NGRP];  // writes or returns still to send
+  bit iss_is_load;
+
+  bit rd_hold[NR];
+
+  // Bank write queues, reduced to a lifetime per accepted write
+  int q_tag[$];
+  int q_life[$];
+
+  // Transfer buffer, in arrival order
+  int b_tag[$];
+  int b_group[$];
+  bit b_last[$];
+  int b_bank[$];
+  int cand_index;
+
+  // Directed requests replace the random ones for one cycle
+  bit random_on;
+  bit issue_on;
+  bit inject_on;
+  bit tb_hold;
+  bit d_iss;
+  bit d_cmt;
+  int d_cmt_tag;
+  bit d_rd[NR];
+  int d_rd_tag[NR];
+  int d_rd_opnd[NR];
+  int d_rd_group[NR];
+  bit d_wr[NW];
+  int d_wr_tag[NW];
+  int d_wr_group[NW];
+  bit d_wr_last[NW];
+  logic [DBYTES-1:0] d_wr_en[NW];
+  bit d_ld;
+  int d_ld_tag;
+  int d_ld_group;
+  bit d_ld_last;
+
+  // Codes the model gave the requests of the last cycle
+  int last_iss_code;
+  int last_rd_code[NR];
+  int last_wr_code[NW];
+  int last_ld_code;
+  bit last_iss_fire;
+
+  // COVERAGE
+  int cov_iss[16];
+  int cov_rd[16];
+  int cov_wr[16];
+  int cov_ld[16];
+  int cov_cmt_err;
+  int cov_raw;
+  int cov_waw;
+  int cov_war;
+  int cov_retire;
+  int cov_reset;
+  int cov_issue;
+  int cov_reserved;
+  int cov_be[6];
+  int cov_grant;
+  int cov_accept;
+  int cov_order_checks;
+  int last_progress;
+
+  function automatic void lane_reset();
+    q_tag.delete();
+    q_life.delete();
+    b_tag.delete();
+    b_group.delete();
+    b_last.delete();
+    b_bank.delete();
+    for (int p = 0; p < NR; p++) rd_hold[p] = 0;
+  endfunction
+
+  // Lane outputs that come from its flops
+  function automatic void lane_outputs();
+    int best_rank;
+    tag_busy = '0;
+    foreach (q_tag[i]) tag_busy[q_tag[i]] = 1'b1;
+    foreach (b_tag[i]) tag_busy[b_tag[i]] = 1'b1;
+    tb_free = 4'(MAX_BUFFER - b_tag.size());
+    cand_index = -1;
+    best_rank = NSLOT;
+    foreach (b_tag[i]) begin
+      if (m_rank(b_tag[i]) < best_rank) begin
+        best_rank  = m_rank(b_tag[i]);
+        cand_index = i;
+      end
+    end
+    tb_cand_valid = cand_index >= 0;
+    tb_cand_tag   = '0;
+    tb_cand_group = '0;
+    tb_cand_last  = 1'b0;
+    if (cand_index >= 0) begin
+      tb_cand_tag   = TAG_W'(b_tag[cand_index]);
+      tb_cand_group = GRP_W'(b_group[cand_index]);
+      tb_cand_last  = b_last[cand_index];
+    end
+  endfunction
+
+  function automatic int pick_reg(int emul);
+    int pool;
+    pool = 8 * $urandom_range(3);
+    if (emul >= 8) return pool;
+    return pool + emul * $urandom_range(8 / emul - 1);
+  endfunction
+
+  function automatic int lmul8_of(int vlmul);
+    return (vlmul < 4) ? (8 << vlmul) : (8 >> (8 - vlmul));
+  endfunction
+
+  // A mostly legal descriptor with overlapping registers
+  task automatic gen_issue();
+    int sew, lmul8, vlmax, vsew, vlmul, eew, emul8, vl;
+    int lmul_codes[7] = '{0, 1, 2, 3, 5, 6, 7};
+    if (chance(4)) begin
+      s_iss_tag = TAG_W'($urandom);
+      s_iss_spec = chance(50);
+      s_iss_vsew = 3'($urandom);
+      s_iss_vlmul = 3'($urandom);
+      s_iss_vill = chance(20);
+      s_iss_vl = VL_W'($urandom_range(VLEN + 2));
+      s_iss_vstart = VL_W'($urandom_range(VLEN));
+      s_iss_vm = chance(50);
+      s_iss_src_en = 3'($urandom);
+      s_iss_src_reg = (3 * REG_W)'($urandom);
+      s_iss_src_eew = 9'($urandom);
+      s_iss_src_xlane = 3'($urandom);
+      s_iss_src_elem0 = 3'($urandom);
+      s_iss_vd_en = chance(80);
+      s_iss_vd_reg = REG_W'($urandom);
+      s_iss_vd_eew = 3'($urandom);
+      s_iss_vd_elem0 = chance(10);
+      iss_is_load = chance(30);
+      return;
+    end
+    vsew  = $urandom_range((ELEN == 64) ? 3 : 2);
+    vlmul = lmul_codes[$urandom_range(6)];
+    sew   = 8 << vsew;
+    lmul8 = lmul8_of(vlmul);
+    vlmax = lmul8 * VLEN / (8 * sew);
+    case ($urandom_range(
+        9
+    ))
+      0, 1, 2, 3: vl = vlmax;
+      4: vl = 0;
+      5: vl = (vlmax > 0) ? 1 : 0;
+      default: vl = $urandom_range(vlmax);
+    endcase
+    s_iss_tag = TAG_W'(chance(96) ? m_expected : $urandom);
+    s_iss_spec = chance(92);
+    s_iss_vsew = 3'(vsew);
+    s_iss_vlmul = 3'(vlmul);
+    s_iss_vill = chance(1);
+    s_iss_vl = VL_W'(vl);
+    s_iss_vstart = VL_W'(chance(70) ? 0 : (chance(90) ? $urandom_range(vl) : $urandom_range(VLEN)));
+    s_iss_vm = chance(50);
+    for (int i = 0; i < 3; i++) begin
+      eew = vsew;
+      case ($urandom_range(
+          9
+      ))
+        0: eew = 4;
+        1: if (vsew < 3 && (16 << vsew) <= ELEN) eew = vsew + 1;
+        2: if (vsew > 0) eew = vsew - 1;
+        default: eew = vsew;
+      endcase
+      emul8 = lmul8 * eew_bits(eew) / sew;
+      if (eew != 4 && (emul8 < 1 || emul8 > 64)) eew = vsew;
+      emul8 = (eew == 4) ? 8 : lmul8 * eew_bits(eew) / sew;
+      s_iss_src_en[i] = chance(60);
+      s_iss_src_eew[3*i+:3] = 3'(eew);
+      s_iss_src_elem0[i] = chance(8);
+      s_iss_src_xlane[i] = chance(10);
+      s_iss_src_reg[REG_W*i+:REG_W] =
+          REG_W'(s_iss_src_elem0[i] ? $urandom_range(31) : pick_reg(emul8 / 8));
+    end
+    eew = vsew;
+    case ($urandom_range(
+        9
+    ))
+      0: eew = 4;
+      1, 2: if (vsew < 3 && (16 << vsew) <= ELEN) eew = vsew + 1;
+      3: if (vsew > 0) eew = vsew - 1;
+      default: eew = vsew;
+    endcase
+    emul8 = lmul8 * eew_bits(eew) / sew;
+    if (eew != 4 && (emul8 < 1 || emul8 > 64)) eew = vsew;
+    emul8 = (eew == 4) ? 8 : lmul8 * eew_bits(eew) / sew;
+    s_iss_vd_en = chance(85);
+    s_iss_vd_eew = 3'(eew);
+    s_iss_vd_elem0 = chance(8);
+    s_iss_vd_reg = REG_W'(s_iss_vd_elem0 ? $urandom_range(31) : pick_reg(emul8 / 8));
+    iss_is_load = chance(35);
+  endtask
+
+  task automatic set_desc(int tag, bit spec, int vsew, int vlmul, int vl, int vstart, bit vm);
+    s_iss_tag = TAG_W'(tag);
+    s_iss_spec = spec;
+    s_iss_vsew = 3'(vsew);
+    s_iss_vlmul = 3'(vlmul);
+    s_iss_vill = 1'b0;
+    s_iss_vl = VL_W'(vl);
+    s_iss_vstart = VL_W'(vstart);
+    s_iss_vm = vm;
+    s_iss_src_en = '0;
+    s_iss_src_reg = '0;
+    s_iss_src_eew = '0;
+    s_iss_src_xlane = '0;
+    s_iss_src_elem0 = '0;
+    s_iss_vd_en = 1'b0;
+    s_iss_vd_reg = '0;
+    s_iss_vd_eew = '0;
+    s_iss_vd_elem0 = 1'b0;
+    iss_is_load = 0;
+  endtask
+
+  task automatic set_src(int i, int base, int eew, bit xlane, bit elem0);
+    s_iss_src_en[i] = 1'b1;
+    s_iss_src_reg[REG_W*i+:REG_W] = REG_W'(base);
+    s_iss_src_eew[3*i+:3] = 3'(eew);
+    s_iss_src_xlane[i] = xlane;
+    s_iss_src_elem0[i] = elem0;
+  endtask
+
+  task automatic set_dest(int base, int eew, bit elem0);
+    s_iss_vd_en = 1'b1;
+    s_iss_vd_reg = REG_W'(base);
+    s_iss_vd_eew = 3'(eew);
+    s_iss_vd_elem0 = elem0;
+  endtask
+
+  // A request that breaks a protocol rule, or none when the draw was legal
+  task automatic gen_bad_read(int p);
+    int t, o, j;
+    t = $urandom_range(NSLOT - 1);
+    o = $urandom_range(NOPND - 1);
+    j = $urandom_range(NGRP - 1);
+    if (m_valid[t] && m_op_rd[t][o] && chance(60)) begin
+      j = chance(50) ? m_op_ptr[t][o] + 1 : m_op_lo[t][o] - 1;
+      if (j < 0 || j >= NGRP) j = $urandom_range(NGRP - 1);
+    end
+    if (m_read_code(t, o, j) == ERR_NONE) return;
+    for (int q = 0; q < NR; q++) begin
+      if (q != p && rd_valid[q] && rd_tag[q*TAG_W+:TAG_W] == t && rd_opnd[q*OPND_W+:OPND_W] == o)
+        return;
+    end
+    rd_valid[p] = 1'b1;
+    rd_tag[p*TAG_W+:TAG_W] = TAG_W'(t);
+    rd_opnd[p*OPND_W+:OPND_W] = OPND_W'(o);
+    rd_group[p*GRP_W+:GRP_W] = GRP_W'(j);
+  endtask
+
+  function automatic bit bad_write(input bit load, output int t, output int j);
+    t = $urandom_range(NSLOT - 1);
+    j = $urandom_range(NGRP - 1);
+    if (m_valid[t] && m_has_dest[t] && chance(50)) begin
+      // aim at a closed group or a taken closing return
+      for (int g = 0; g < NGRP; g++) begin
+        if (g >= m_dlo[t] && g < m_dhi[t] && (m_closed[t][g] || (load && m_ldlast[t][g]))) j = g;
+      end
+    end
+    return m_write_code(t, j, load) != ERR_NONE;
+  endfunction
+
+  // Drives every request of the cycle from the model state
+  task automatic drive_requests(bit in_reset);
+    int t, j, n, pick, count;
+    logic [DBYTES-1:0] en;
+
+    // ISSUE
+    s_iss_valid = 1'b0;
+    if (d_iss) begin
+      s_iss_valid = 1'b1;
+    end else if (random_on && issue_on && chance(45)) begin
+      s_iss_valid = 1'b1;
+      gen_issue();
+    end
+
+    // COMMIT
+    s_cmt_valid = 1'b0;
+    s_cmt_tag   = '0;
+    if (d_cmt) begin
+      s_cmt_valid = 1'b1;
+      s_cmt_tag   = TAG_W'(d_cmt_tag);
+    end else if (random_on) begin
+      t = m_oldest_uncommitted();
+      if (t >= 0 && chance(30)) begin
+        s_cmt_valid = 1'b1;
+        s_cmt_tag   = TAG_W'(t);
+      end else if (inject_on && chance(2)) begin
+        s_cmt_valid = 1'b1;
+        s_cmt_tag   = TAG_W'($urandom);
+      end
+    end
+
+    // READS
+    for (int p = 0; p < NR; p++) begin
+      if (rd_hold[p] && !in_reset) continue;
+      rd_hold[p]  = 0;
+      rd_valid[p] = 1'b0;
+      if (d_rd[p]) begin
+        rd_valid[p] = 1'b1;
+        rd_tag[p*TAG_W+:TAG_W] = TAG_W'(d_rd_tag[p]);
+        rd_opnd[p*OPND_W+:OPND_W] = OPND_W'(d_rd_opnd[p]);
+        rd_group[p*GRP_W+:GRP_W] = GRP_W'(d_rd_group[p]);
+      end else if (random_on && inject_on && chance(3)) begin
+        gen_bad_read(p);
+      end else if (random_on && chance(70)) begin
+        // The oldest unread operand that no other port holds. Held reads
+        // are never withdrawn, so taking a younger one could leave every
+        // port waiting on a writer that waits on an older reader.
+        count = 0;
+        pick  = -1;
+        for (int i = 0; i < NSLOT * NOPND; i++) begin
+          bit taken;
+          t = i / NOPND;
+          n = i % NOPND;
+          if (!m_valid[t] || !m_op_rd[t][n] || m_op_ptr[t][n] >= m_op_hi[t][n]) continue;
+          taken = 0;
+          for (int q = 0; q < NR; q++) begin
+            if (q != p && rd_valid[q] && rd_tag[q*TAG_W+:TAG_W] == t && rd_opnd[q*OPND_W+:OPND_W] == n)
+              taken = 1;
+          end
+          if (taken) continue;
+          if (pick >= 0 && m_seq[t] > m_seq[pick/NOPND]) continue;
+          if (pick < 0 || m_seq[t] < m_seq[pick/NOPND]) count = 0;
+          count++;
+          if ($urandom_range(count - 1) == 0) pick = i;
+        end
+        if (pick >= 0) begin
+          t = pick / NOPND;
+          n = pick % NOPND;
+          rd_valid[p] = 1'b1;
+          rd_tag[p*TAG_W+:TAG_W] = TAG_W'(t);
+          rd_opnd[p*OPND_W+:OPND_W] = OPND_W'(n);
+          rd_group[p*GRP_W+:GRP_W] = GRP_W'(m_op_ptr[t][n]);
+        end
+      end
+      if (rd_valid[p]) begin
+        t = rd_tag[p*TAG_W+:TAG_W];
+        n = rd_opnd[p*OPND_W+:OPND_W];
+        j = rd_group[p*GRP_W+:GRP_W];
+        rd_hold[p] = m_read_code(t, n, j) == ERR_NONE;
+      end
+    end
+
+    // WRITES
+    for (int p = 0; p < NW; p++) begin
+      wr_valid[p] = 1'b0;
+      wr_last[p] = 1'b0;
+      en = '0;
+      for (int k = 0; k < DBYTES; k++) en[k] = chance(75);
+      if (chance(20)) en = '1;
+      wr_elem_en[p*DBYTES+:DBYTES] = en;
+      if (d_wr[p]) begin
+        wr_valid[p] = 1'b1;
+        wr_tag[p*TAG_W+:TAG_W] = TAG_W'(d_wr_tag[p]);
+        wr_group[p*GRP_W+:GRP_W] = GRP_W'(d_wr_group[p]);
+        wr_last[p] = d_wr_last[p];
+        wr_elem_en[p*DBYTES+:DBYTES] = d_wr_en[p];
+      end else if (random_on && inject_on && chance(3)) begin
+        if (bad_write(0, t, j)) begin
+          wr_valid[p] = 1'b1;
+          wr_tag[p*TAG_W+:TAG_W] = TAG_W'(t);
+          wr_group[p*GRP_W+:GRP_W] = GRP_W'(j);
+          wr_last[p] = chance(50);
+        end
+      end else if (random_on && chance(80)) begin
+        count = 0;
+        pick  = -1;
+        for (int i = 0; i < NSLOT * NGRP; i++) begin
+          t = i / NGRP;
+          j = i % NGRP;
+          if (!m_valid[t] || g_is_load[t] || !m_has_dest[t]) continue;
+          if (j < m_dlo[t] || j >= m_dhi[t] || m_closed[t][j] || g_port[t][j] != p) continue;
+          count++;
+          if ($urandom_range(count - 1) == 0) pick = i;
+        end
+        if (pick >= 0) begin
+          t = pick / NGRP;
+          j = pick % NGRP;
+          wr_valid[p] = 1'b1;
+          wr_tag[p*TAG_W+:TAG_W] = TAG_W'(t);
+          wr_group[p*GRP_W+:GRP_W] = GRP_W'(j);
+          wr_last[p] = g_left[t][j] == 1;
+        end
+      end
+    end
+
+    // LOAD RETURNS
+    ld_valid = 1'b0;
+    ld_last = 1'b0;
+    en = '0;
+    for (int k = 0; k < DBYTES; k++) en[k] = chance(75);
+    ld_elem_en = en;
+    if (d_ld) begin
+      ld_valid = 1'b1;
+      ld_tag   = TAG_W'(d_ld_tag);
+      ld_group = GRP_W'(d_ld_group);
+      ld_last  = d_ld_last;
+    end else if (random_on && inject_on && chance(3)) begin
+      if (bad_write(1, t, j)) begin
+        ld_valid = 1'b1;
+        ld_tag   = TAG_W'(t);
+        ld_group = GRP_W'(j);
+        ld_last  = chance(50);
+      end
+    end else if (random_on && chance(75)) begin
+      count = 0;
+      pick  = -1;
+      for (int i = 0; i < NSLOT * NGRP; i++) begin
+        t = i / NGRP;
+        j = i % NGRP;
+        if (!m_valid[t] || !g_is_load[t] || !m_has_dest[t]) continue;
+        if (j < m_dlo[t] || j >= m_dhi[t] || m_ldlast[t][j] || m_closed[t][j]) continue;
+        count++;
+        if ($urandom_range(count - 1) == 0) pick = i;
+      end
+      if (pick >= 0) begin
+        t = pick / NGRP;
+        j = pick % NGRP;
+        ld_valid = 1'b1;
+        ld_tag = TAG_W'(t);
+        ld_group = GRP_W'(j);
+        ld_last = g_left[t][j] == 1;
+      end
+    end
+  endtask
+
+  // Lane 0's grants and accepts: one per bank, oldest first, random conflicts
+  task automatic lane_decide();
+    int best;
+    int best_age;
+    bit bank_busy[BANKS];
+    rd_grant = rd_drop;
+    for (int b = 0; b < BANKS; b++) begin
+      bank_busy[b] = chance(15);
+      best = -1;
+      best_age = NSLOT;
+      for (int p = 0; p < NR; p++) begin
+        if (rd_req[p] && rd_bank[p*BANK_W+:BANK_W] == b && rd_age[p*TAG_W+:TAG_W] < best_age) begin
+          best = p;
+          best_age = rd_age[p*TAG_W+:TAG_W];
+        end
+      end
+      if (best >= 0 && !bank_busy[b]) rd_grant[best] = 1'b1;
+    end
+
+    wr_accept = '0;
+    tb_accept = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      bank_busy[b] = chance(20);
+      best = -1;
+      best_age = NSLOT;
+      for (int p = 0; p < NW; p++) begin
+        if (wr_req[p] && wr_bank[p*BANK_W+:BANK_W] == b && wr_age[p*TAG_W+:TAG_W] < best_age) begin
+          best = p;
+          best_age = wr_age[p*TAG_W+:TAG_W];
+        end
+      end
+      if (tb_cand_ok && !tb_hold && cand_index >= 0 && b_bank[cand_index] == b && tb_cand_age < best_age) begin
+        best = NW;
+      end
+      if (best >= 0 && !bank_busy[b]) begin
+        if (best == NW) tb_accept = 1'b1;
+        else wr_accept[best] = 1'b1;
+      end
+    end
+  endtask
+
+  // CYCLE CHECK
+  task automatic check_outputs();
+    int t, o, j, code, bank, row, word;
+    bit hazard;
+    logic [NSLOT-1:0] ready;
+
+    if (s_kill_ready || m_rb_valid || perf_iss_undo_stall || perf_rollback || perf_drain)
+      fail("kill, rollback or undo output active");
+
+    // STATUS REPORTS OF THE LAST CYCLE
+    for (int n = 0; n < NSRC; n++) begin
+      if (err_valid[n] !== (rst_n && e_valid[n])) begin
+        fail($sformatf("err_valid[%0d] = %b, model %b", n, err_valid[n], e_valid[n]));
+      end else if (err_valid[n] && (err_code[n*ERR_W+:ERR_W] != e_code[n] || err_tag[n*TAG_W+:TAG_W] != e_tag[n])) begin
+        fail($sformatf(
+             "source %0d reports code %0d tag %0d, model code %0d tag %0d",
+             n,
+             err_code[n*ERR_W+:ERR_W],
+             err_tag[n*TAG_W+:TAG_W],
+             e_code[n],
+             e_tag[n]
+             ));
+      end
+    end
+
+    if (!rst_n) begin
+      if (s_iss_ready || rd_req != 0 || rd_drop != 0 || rd_hazard != 0 || wr_req != 0 || wr_drop != 0 ||
+          ld_push || ld_drop || ld_tag_ready != 0 || tb_cand_ok)
+        fail("output active in reset");
+      return;
+    end
+
+    // ISSUE
+    if (s_iss_ready !== !m_valid[m_expected]) begin
+      fail($sformatf(
+           "s_iss_ready %b, model slot %0d valid %b", s_iss_ready, m_expected, m_valid[m_expected]
+           ));
+    end
+    if (head_tag != m_head()) fail($sformatf("head_tag %0d, model %0d", head_tag, m_head()));
+    last_iss_fire = s_iss_valid && s_iss_ready;
+    last_iss_code = m_issue_code();
+
+    // READ LOOKUP
+    for (int p = 0; p < NR; p++) begin
+      last_rd_code[p] = -1;
+      if (!rd_valid[p]) begin
+        if (rd_req[p] || rd_drop[p] || rd_hazard[p])
+          fail($sformatf("read port %0d active without valid", p));
+        continue;
+      end
+      t = rd_tag[p*TAG_W+:TAG_W];
+      o = rd_opnd[p*OPND_W+:OPND_W];
+      j = rd_group[p*GRP_W+:GRP_W];
+      code = m_read_code(t, o, j);
+      last_rd_code[p] = code;
+      cov_rd[code]++;
+      if (rd_drop[p] !== (code != ERR_NONE) || (code != ERR_NONE && rd_err_code[p*ERR_W+:ERR_W] != code)) begin
+        fail($sformatf(
+             "read port %0d tag %0d opnd %0d group %0d: drop %b code %0d, model code %0d",
+             p,
+             t,
+             o,
+             j,
+             rd_drop[p],
+             rd_err_code[p*ERR_W+:ERR_W],
+             code
+             ));
+        continue;
+      end
+      if (code != ERR_NONE) continue;
+      word   = m_op_reg[t][o] * WPR + j;
+      hazard = m_writer_open(t, word);
+      if (hazard) cov_raw++;
+      if (rd_req[p] !== !hazard || rd_hazard[p] !== hazard) begin
+        fail($sformatf(
+             "read port %0d tag %0d opnd %0d group %0d: req %b hazard %b, model RAW %b",
+             p,
+             t,
+             o,
+             j,
+             rd_req[p],
+             rd_hazard[p],
+             hazard
+             ));
+      end
+      m_map(m_op_reg[t][o], j, bank, row);
+      if (rd_bank[p*BANK_W+:BANK_W] != bank || rd_row[p*ROW_W+:ROW_W] != row) begin
+        fail($sformatf(
+             "read port %0d bank %0d row %0d, model %0d %0d",
+             p,
+             rd_bank[p*BANK_W+:BANK_W],
+             rd_row[p*ROW_W+:ROW_W],
+             bank,
+             row
+             ));
+      end
+      if (rd_age[p*TAG_W+:TAG_W] != m_rank(t))
+        fail($sformatf("read port %0d age %0d", p, rd_age[p*TAG_W+:TAG_W]));
+    end
+
+    // WRITE CHECK
+    for (int p = 0; p < NW; p++) begin
+      last_wr_code[p] = -1;
+      if (!wr_valid[p]) begin
+        if (wr_req[p] || wr_drop[p]) fail($sformatf("write port %0d active without valid", p));
+        continue;
+      end
+      t = wr_tag[p*TAG_W+:TAG_W];
+      j = wr_group[p*GRP_W+:GRP_W];
+      code = m_write_code(t, j, 0);
+      last_wr_code[p] = code;
+      cov_wr[code]++;
+      if (wr_drop[p] !== (code != ERR_NONE)) begin
+        fail($sformatf(
+             "write port %0d tag %0d group %0d: drop %b, model code %0d", p, t, j, wr_drop[p], code
+             ));
+        continue;
+      end
+      if (code != ERR_NONE) continue;
+      word = m_vd_reg[t] * WPR + j;
+      if (m_writer_open(t, word)) cov_waw++;
+      else if (m_reader_ahead(t, word)) cov_war++;
+      hazard = m_writer_open(t, word) || m_reader_ahead(t, word);
+      if (wr_req[p] !== !hazard) begin
+        fail($sformatf(
+             "write port %0d tag %0d group %0d: req %b, model hazard %b", p, t, j, wr_req[p], hazard
+             ));
+      end
+      m_map(m_vd_reg[t], j, bank, row);
+      if (wr_bank[p*BANK_W+:BANK_W] != bank || wr_row[p*ROW_W+:ROW_W] != row) begin
+        fail($sformatf(
+             "write port %0d bank %0d row %0d, model %0d %0d",
+             p,
+             wr_bank[p*BANK_W+:BANK_W],
+             wr_row[p*ROW_W+:ROW_W],
+             bank,
+             row
+             ));
+      end
+      if (wr_be[p*DBYTES+:DBYTES] !== m_be(t, j, wr_elem_en[p*DBYTES+:DBYTES])) begin
+        fail($sformatf(
+             "write port %0d tag %0d group %0d eew %0d elem0 %0d vstart %0d vl %0d en %h: be %h, model %h",
+             p,
+             t,
+             j,
+             m_vd_eew[t],
+             m_vd_elem0[t],
+             m_vstart[t],
+             m_vl[t],
+             wr_elem_en[p*DBYTES+:DBYTES],
+             wr_be[p*DBYTES+:DBYTES],
+             m_be(
+                 t, j, wr_elem_en[p*DBYTES+:DBYTES]
+             )
+             ));
+      end
+      if (wr_age[p*TAG_W+:TAG_W] != m_rank(t))
+        fail($sformatf("write port %0d age %0d", p, wr_age[p*TAG_W+:TAG_W]));
+    end
+
+    // LOAD PORT
+    ready = m_ld_ready();
+    if (ld_tag_ready !== ready)
+      fail($sformatf("ld_tag_ready %b, model %b (tb_free %0d)", ld_tag_ready, ready, tb_free));
+    last_ld_code = -1;
+    if (!ld_valid) begin
+      if (ld_push || ld_drop) fail("load port active without valid");
+    end else begin
+      t = ld_tag;
+      j = ld_group;
+      code = m_write_code(t, j, 1);
+      last_ld_code = code;
+      cov_ld[code]++;
+      if (ld_drop !== (code != ERR_NONE) || ld_push !== (code == ERR_NONE && ready[t])) begin
+        fail($sformatf(
+             "load tag %0d group %0d: push %b drop %b, model code %0d ready %b",
+             t,
+             j,
+             ld_push,
+             ld_drop,
+             code,
+             ready[t]
+             ));
+      end
+      if (code == ERR_NONE) begin
+        m_map(m_vd_reg[t], j, bank, row);
+        if (ld_bank != bank || ld_row != row)
+          fail($sformatf("load bank %0d row %0d, model %0d %0d", ld_bank, ld_row, bank, row));
+        if (ld_be !== m_be(t, j, ld_elem_en))
+          fail($sformatf("load be %h, model %h", ld_be, m_be(t, j, ld_elem_en)));
+        if (tb_free == 1 && ld_push) cov_reserved++;
+      end
+    end
+
+    // TRANSFER BUFFER CANDIDATE
+    if (tb_cand_valid) begin
+      t = tb_cand_tag;
+      hazard = 1;
+      if (m_valid[t]) begin
+        word   = m_vd_reg[t] * WPR + tb_cand_group;
+        hazard = m_writer_open(t, word) || m_reader_ahead(t, word);
+      end
+      if (tb_cand_ok !== !hazard)
+        fail($sformatf("tb_cand_ok %b for tag %0d group %0d", tb_cand_ok, t, tb_cand_group));
+      if (m_valid[t] && tb_cand_age != m_rank(t)) fail("tb_cand_age");
+    end else if (tb_cand_ok) begin
+      fail("tb_cand_ok without a candidate");
+    end
+  endtask
+
+  // MODEL UPDATE AT THE CLOCK EDGE
+  task automatic m_issue_apply(int code);
+    int t, lo, hi;
+    t = m_expected;
+    m_valid[t] = 1;
+    m_committed[t] = 0;
+    m_seq[t] = m_seq_next++;
+    m_has_dest[t] = code == ERR_NONE && s_iss_vd_en;
+    m_vd_reg[t] = s_iss_vd_reg;
+    m_vd_eew[t] = s_iss_vd_eew;
+    m_vd_elem0[t] = s_iss_vd_elem0;
+    m_vl[t] = s_iss_vl;
+    m_vstart[t] = s_iss_vstart;
+    m_body(s_iss_vd_eew, s_iss_vd_elem0, 1, s_iss_vl, s_iss_vstart, lo, hi);
+    m_dlo[t] = m_has_dest[t] ? lo : 0;
+    m_dhi[t] = m_has_dest[t] ? hi : 0;
+    for (int g = 0; g < NGRP; g++) begin
+      m_closed[t][g] = 0;
+      m_ldlast[t][g] = 0;
+      g_port[t][g]   = $urandom_range(NW - 1);
+      g_left[t][g]   = 1 + (chance(40) ? $urandom_range(2) : 0);
+    end
+    for (int o = 0; o < NOPND; o++) begin
+      bit decl;
+      if (o < 3) begin
+        decl = s_iss_src_en[o] && !s_iss_src_xlane[o];
+        m_op_reg[t][o] = s_iss_src_reg[REG_W*o+:REG_W];
+        m_body(s_iss_src_eew[3*o+:3], s_iss_src_elem0[o], 0, s_iss_vl, s_iss_vstart, lo, hi);
+      end else begin
+        decl = !s_iss_vm;
+        m_op_reg[t][o] = 0;
+        m_body(4, 0, 0, s_iss_vl, s_iss_vstart, lo, hi);
+      end
+      m_op_rd[t][o]  = code == ERR_NONE && decl;
+      m_op_lo[t][o]  = lo;
+      m_op_hi[t][o]  = hi;
+      m_op_ptr[t][o] = lo;
+    end
+    g_is_load[t] = iss_is_load;
+    m_expected   = (m_expected + 1) % NSLOT;
+  endtask
+
+  task automatic m_update();
+    bit retire[NSLOT];
+    int t, o, j, word, oldest;
+
+    if (!rst_n) begin
+      m_reset();
+      lane_reset();
+      return;
+    end
+
+    for (int s = 0; s < NSLOT; s++) retire[s] = m_valid[s] && m_complete(s);
+    for (int n = 0; n < NSRC; n++) e_valid[n] = 0;
+
+    // Commit
+    if (s_cmt_valid) begin
+      oldest = m_oldest_uncommitted();
+      if (oldest >= 0 && oldest == s_cmt_tag) begin
+        m_committed[oldest] = 1;
+      end else begin
+        e_valid[SRC_COMMIT] = 1;
+        e_code[SRC_COMMIT]  = ERR_COMMIT;
+        e_tag[SRC_COMMIT]   = s_cmt_tag;
+        cov_cmt_err++;
+      end
+    end
+
+    // Read grants, checked against the writers they must wait for
+    for (int p = 0; p < NR; p++) begin
+      if (!rd_grant[p] || last_rd_code[p] != ERR_NONE) continue;
+      t = rd_tag[p*TAG_W+:TAG_W];
+      o = rd_opnd[p*OPND_W+:OPND_W];
+      j = rd_group[p*GRP_W+:GRP_W];
+      if (m_writer_open(t, m_op_reg[t][o] * WPR + j))
+        fail($sformatf("read of tag %0d granted under RAW", t));
+      cov_order_checks++;
+      cov_grant++;
+      rd_hold[p] = 0;
+      m_op_ptr[t][o]++;
+    end
+
+    // Write accepts, checked against older writers and readers
+    for (int p = 0; p < NW; p++) begin
+      if (last_wr_code[p] > 0) begin
+        e_valid[SRC_WRITE+p] = 1;
+        e_code[SRC_WRITE+p]  = last_wr_code[p];
+        e_tag[SRC_WRITE+p]   = wr_tag[p*TAG_W+:TAG_W];
+      end
+      if (!wr_accept[p]) continue;
+      t = wr_tag[p*TAG_W+:TAG_W];
+      j = wr_group[p*GRP_W+:GRP_W];
+      word = m_vd_reg[t] * WPR + j;
+      if (m_writer_open(t, word)) fail($sformatf("write of tag %0d accepted under WAW", t));
+      if (m_reader_ahead(t, word)) fail($sformatf("write of tag %0d accepted under WAR", t));
+      cov_order_checks++;
+      cov_accept++;
+      cov_be[m_vd_elem0[t]?5 : m_vd_eew[t]]++;
+      if (g_left[t][j] > 1) g_left[t][j]--;
+      if (wr_last[p]) m_closed[t][j] = 1;
+      q_tag.push_back(t);
+      q_life.push_back($urandom_range(1, 4));
+    end
+
+    if (tb_accept) begin
+      t = b_tag[cand_index];
+      j = b_group[cand_index];
+      word = m_vd_reg[t] * WPR + j;
+      if (m_writer_open(t, word) || m_reader_ahead(t, word))
+        fail($sformatf("buffered return of tag %0d left under a hazard", t));
+      cov_order_checks++;
+      cov_accept++;
+      if (b_last[cand_index]) m_closed[t][j] = 1;
+      q_tag.push_back(t);
+      q_life.push_back($urandom_range(1, 4));
+      b_tag.delete(cand_index);
+      b_group.delete(cand_index);
+      b_last.delete(cand_index);
+      b_bank.delete(cand_index);
+    end
+
+    if (last_ld_code > 0) begin
+      e_valid[SRC_LOAD] = 1;
+      e_code[SRC_LOAD]  = last_ld_code;
+      e_tag[SRC_LOAD]   = ld_tag;
+    end
+    if (ld_push) begin
+      t = ld_tag;
+      j = ld_group;
+      if (g_left[t][j] > 1) g_left[t][j]--;
+      if (ld_last) m_ldlast[t][j] = 1;
+      b_tag.push_back(t);
+      b_group.push_back(j);
+      b_last.push_back(ld_last);
+      b_bank.push_back(ld_bank);
+    end
+
+    // Write queue drain
+    for (int i = q_life.size() - 1; i >= 0; i--) begin
+      q_life[i]--;
+      if (q_life[i] == 0) begin
+        q_tag.delete(i);
+        q_life.delete(i);
+      end
+    end
+
+    // Retire, then issue into the expected slot
+    for (int s = 0; s < NSLOT; s++) begin
+      if (retire[s]) begin
+        m_valid[s] = 0;
+        cov_retire++;
+        last_progress = cycle;
+      end
+    end
+    if (last_iss_fire) begin
+      cov_iss[last_iss_code]++;
+      cov_issue++;
+      last_progress = cycle;
+      if (last_iss_code != ERR_NONE) begin
+        e_valid[SRC_ISSUE] = 1;
+        e_code[SRC_ISSUE]  = last_iss_code;
+        e_tag[SRC_ISSUE]   = m_expected;
+      end
+      m_issue_apply(last_iss_code);
+    end
+  endtask
+
+  // CYCLE
+  task automatic clear_directed();
+    d_iss = 0;
+    d_cmt = 0;
+    d_ld  = 0;
+    for (int p = 0; p < NR; p++) d_rd[p] = 0;
+    for (int p = 0; p < NW; p++) d_wr[p] = 0;
+  endtask
+
+  // One process runs every cycle, and the test sequence only waits for it,
+  // so the cycle work is elaborated once.
+  event cycle_done;
+  bit   reset_request = 1;
+
+  always begin
+    @(posedge clk);
+    #1;
+    rst_n = !reset_request;
+    lane_outputs();
+    drive_requests(reset_request);
+    #1;
+    lane_decide();
+    #1;
+    check_outputs();
+    m_update();
+    clear_directed();
+    ->cycle_done;
+  end
+
+  task automatic step(bit reset_now = 0);
+    reset_request = reset_now;
+    @(cycle_done);
+  endtask
+
+  task automatic idle(int n);
+    for (int i = 0; i < n; i++) step();
+  endtask
+
+  // DIRECTED HELPERS
+  // Issues the descriptor on the port and commits it unless told to keep it
+  task automatic expect_issue(int code, string what, bit keep = 0);
+    int tries = 0;
+    do begin
+      d_iss = 1;
+      step();
+      tries++;
+    end while (!last_iss_fire && tries < 50);
+    if (!last_iss_fire) fail({what, ": issue not taken"});
+    else if (last_iss_code != code)
+      fail($sformatf("%s: model code %0d, expected %0d", what, last_iss_code, code));
+    step();
+    if (code != ERR_NONE && !(err_valid[SRC_ISSUE] && err_code[SRC_ISSUE*ERR_W+:ERR_W] == code))
+      fail($sformatf("%s: no report of code %0d", what, code));
+    if (!keep) commit_all();
+  endtask
+
+  task automatic expect_read(int p, int t, int o, int j, int code, string what);
+    d_rd[p] = 1;
+    d_rd_tag[p] = t;
+    d_rd_opnd[p] = o;
+    d_rd_group[p] = j;
+    step();
+    if (last_rd_code[p] != code)
+      fail($sformatf("%s: model code %0d, expected %0d", what, last_rd_code[p], code));
+    // hold a legal read until it is granted
+    while (rd_hold[p]) step();
+  endtask
+
+  task automatic expect_write(int p, int t, int j, bit last, logic [DBYTES-1:0] en, int code,
+                              string what);
+    d_wr[p] = 1;
+    d_wr_tag[p] = t;
+    d_wr_group[p] = j;
+    d_wr_last[p] = last;
+    d_wr_en[p] = en;
+    step();
+    if (last_wr_code[p] != code)
+      fail($sformatf("%s: model code %0d, expected %0d", what, last_wr_code[p], code));
+    while (code == ERR_NONE && !wr_accept[p]) begin
+      d_wr[p] = 1;
+      d_wr_tag[p] = t;
+      d_wr_group[p] = j;
+      d_wr_last[p] = last;
+      d_wr_en[p] = en;
+      step();
+    end
+  endtask
+
+  task automatic expect_load(int t, int j, bit last, int code, string what);
+    d_ld = 1;
+    d_ld_tag = t;
+    d_ld_group = j;
+    d_ld_last = last;
+    step();
+    if (last_ld_code != code)
+      fail($sformatf("%s: model code %0d, expected %0d", what, last_ld_code, code));
+    while (code == ERR_NONE && !ld_push) begin
+      d_ld = 1;
+      d_ld_tag = t;
+      d_ld_group = j;
+      d_ld_last = last;
+      step();
+    end
+  endtask
+
+  task automatic commit_all();
+    int t;
+    t = m_oldest_uncommitted();
+    while (t >= 0) begin
+      d_cmt = 1;
+      d_cmt_tag = t;
+      step();
+      t = m_oldest_uncommitted();
+    end
+  endtask
+
+  function automatic bit all_free();
+    for (int s = 0; s < NSLOT; s++) if (m_valid[s]) return 0;
+    return 1;
+  endfunction
+
+  // Finishes every instruction in flight with random traffic
+  task automatic drain(string what);
+    int start;
+    start = cycle;
+    issue_on = 0;
+    inject_on = 0;
+    random_on = 1;
+    while (!all_free()) begin
+      step();
+      if (cycle - start > DRAIN_LIMIT) begin
+        fail({what, ": slots never drained"});
+        $fatal(1, "FAIL tb_chain: drain stalled");
+      end
+    end
+    random_on = 0;
+    issue_on  = 1;
+    inject_on = 1;
+  endtask
+
+  function automatic void dump_slots();
+    for (int t = 0; t < NSLOT; t++) begin
+      if (!m_valid[t]) continue;
+      $display("slot %0d seq %0d committed %0d load %0d dest %0d v%0d [%0d,%0d) busy %0d", t,
+               m_seq[t], m_committed[t], g_is_load[t], m_has_dest[t], m_vd_reg[t], m_dlo[t],
+               m_dhi[t], tag_busy[t]);
+      for (int g = m_dlo[t]; g < m_dhi[t]; g++) begin
+        if (!m_closed[t][g])
+          $display(
+              "  open group %0d left %0d port %0d ldlast %0d",
+              g,
+              g_left[t][g],
+              g_port[t][g],
+              m_ldlast[t][g]
+          );
+      end
+      for (int o = 0; o < NOPND; o++) begin
+        if (m_op_rd[t][o])
+          $display(
+              "  operand %0d v%0d [%0d,%0d) ptr %0d",
+              o,
+              m_op_reg[t][o],
+              m_op_lo[t][o],
+              m_op_hi[t][o],
+              m_op_ptr[t][o]
+          );
+      end
+    end
+    foreach (b_tag[i])
+    $display("buffer %0d: tag %0d group %0d last %0d", i, b_tag[i], b_group[i], b_last[i]);
+    for (int p = 0; p < NR; p++)
+    $display("read port %0d valid %0d hold %0d", p, rd_valid[p], rd_hold[p]);
+  endfunction
+
+  // DIRECTED TESTS
+  task automatic directed_issue_checks();
+    int e, vlmax8, t;
+    // vill and reserved vtype codes
+    set_desc(m_expected, 1, 0, 0, 1, 0, 1);
+    s_iss_vill = 1'b1;
+    expect_issue(ERR_VILL, "vill");
+    set_desc(m_expected, 1, 4, 0, 1, 0, 1);
+    expect_issue(ERR_VILL, "reserved vsew");
+    set_desc(m_expected + 1, 1, 0, 4, 1, 0, 1);
+    expect_issue(ERR_VILL, "reserved vlmul beats a wrong tag");
+
+    // SEW and EEW above ELEN or reserved
+    set_desc(m_expected, 1, 0, 0, 1, 0, 1);
+    set_src(0, 4, 5, 0, 0);
+    expect_issue(ERR_SEW, "reserved EEW");
+    if (ELEN == 32) begin
+      set_desc(m_expected, 1, 3, 0, 1, 0, 1);
+      expect_issue(ERR_SEW, "SEW 64 above ELEN 32");
+      set_desc(m_expected, 1, 2, 0, 1, 0, 1);
+      set_dest(4, 3, 1);
+      expect_issue(ERR_SEW, "element-0 EEW 64 above ELEN 32");
+    end
+
+    // EMUL outside 1/8 to 8
+    set_desc(m_expected, 1, 0, 3, 8, 0, 1);
+    set_dest(8, 1, 0);
+    expect_issue(ERR_EMUL, "widening at LMUL 8");
+    set_desc(m_expected, 1, 2, 5, 0, 0, 1);
+    set_src(1, 3, 0, 0, 0);
+    expect_issue(ERR_EMUL, "EMUL 1/32");
+
+    // Alignment and register group past v31
+    set_desc(m_expected, 1, 0, 1, 1, 0, 1);
+    set_dest(3, 0, 0);
+    expect_issue(ERR_ALIGN, "LMUL 2 at v3");
+    set_desc(m_expected, 1, 0, 3, 1, 0, 1);
+    set_src(1, 28, 0, 0, 0);
+    expect_issue(ERR_ALIGN, "LMUL 8 at v28");
+    set_desc(m_expected, 1, 0, 2, 1, 0, 1);
+    set_src(0, 6, 1, 0, 0);
+    expect_issue(ERR_ALIGN, "EMUL 8 source at v6");
+
+    // vl above VLMAX
+    set_desc(m_expected, 1, 0, 0, VLEN / 8 + 1, 0, 1);
+    expect_issue(ERR_VL, "vl above VLMAX");
+    set_desc(m_expected, 1, 1, 7, VLEN / 32 + 1, 0, 1);
+    expect_issue(ERR_VL, "vl above VLMAX at LMUL 1/2");
+    set_desc(m_expected, 1, 0, 3, VLEN, 0, 1);
+    expect_issue(ERR_NONE, "vl equal to VLMAX at LMUL 8", 1);
+
+    // Tag and speculation
+    set_desc(m_expected + 3, 1, 0, 0, 1, 0, 1);
+    expect_issue(ERR_TAG, "wrong tag", 1);
+    set_desc(m_expected, 0, 0, 0, 1, 0, 1);
+    expect_issue(ERR_NONSPEC, "non-speculative behind uncommitted");
+    set_desc(m_expected, 0, 0, 0, 1, 0, 1);
+    expect_issue(ERR_NONE, "non-speculative with all committed");
+    drain("issue checks");
+
+    // vredsum.vs v1, v8, v2 at LMUL 8, element-0 flags on vs1 and vd
+    e = (ELEN == 64) ? 3 : 2;
+    t = m_expected;
+    set_desc(t, 1, e, 3, 8 * VLEN / (8 << e), 0, 1);
+    set_src(0, 2, e, 0, 1);
+    set_src(1, 8, e, 0, 0);
+    set_dest(1, e, 1);
+    expect_issue(ERR_NONE, "vredsum.vs at LMUL 8", 1);
+    expect_read(0, t, 0, 1, ERR_RANGE, "scalar source past group 0");
+    expect_read(0, t, 0, 0, ERR_NONE, "scalar source group 0");
+    expect_read(0, t, 0, 0, ERR_RANGE, "scalar source read twice");
+    expect_write(0, t, 1, 1, '1, ERR_RANGE, "scalar destination past group 0");
+    expect_write(0, t, 0, 0, '1, ERR_NONE, "scalar destination partial write");
+    if (wr_be[DBYTES-1:0] != DBYTES'((1 << (1 << e)) - 1))
+      fail($sformatf("vredsum be %h", wr_be[DBYTES-1:0]));
+    expect_write(0, t, 0, 1, '0, ERR_NONE, "scalar destination closing write, no enables");
+    expect_write(0, t, 0, 1, '1, ERR_CLOSED, "scalar destination closed");
+    for (int g = 0; g < NGRP; g++) expect_read(1, t, 1, g, ERR_NONE, "LMUL 8 source");
+    expect_read(1, t, 1, NGRP - 1, ERR_RANGE, "LMUL 8 source read to its end");
+    commit_all();
+    drain("vredsum");
+
+    // vmv.x.s with vl = 0 still reads group 0 and holds its slot
+    t = m_expected;
+    set_desc(t, 1, 0, 0, 0, 0, 1);
+    set_src(1, 8, 0, 0, 1);
+    expect_issue(ERR_NONE, "vmv.x.s vl 0", 1);
+    commit_all();
+    idle(6);
+    if (!m_valid[t] || ld_tag_ready[t] !== 1'b1) fail("vmv.x.s retired before its read");
+    expect_read(2 % NR, t, 1, 0, ERR_NONE, "vmv.x.s group 0");
+    idle(2);
+    if (m_valid[t]) fail("vmv.x.s did not retire after its read");
+
+    // vmv.s.x writes element 0 whenever vstart is below vl
+    t = m_expected;
+    set_desc(t, 1, 1, 0, 4, 1, 1);
+    set_dest(3, 1, 1);
+    expect_issue(ERR_NONE, "vmv.s.x with vstart 1", 1);
+    expect_write(0, t, 0, 1, '1, ERR_NONE, "vmv.s.x element 0");
+    if (wr_be[DBYTES-1:0] != DBYTES'(3)) fail($sformatf("vmv.s.x be %h", wr_be[DBYTES-1:0]));
+    commit_all();
+    // the write may sit in a bank queue for up to four cycles
+    for (int i = 0; i < 8 && m_valid[t]; i++) step();
+    if (m_valid[t]) fail("vmv.s.x did not retire");
+
+    // Empty destination body is complete at issue
+    t = m_expected;
+    set_desc(t, 1, 0, 0, 4, 5, 1);
+    set_dest(4, 0, 0);
+    expect_issue(ERR_NONE, "vstart above vl", 1);
+    expect_write(0, t, 0, 1, '1, ERR_RANGE, "write to an empty body");
+    commit_all();
+    idle(2);
+    if (m_valid[t]) fail("empty instruction did not retire");
+  endtask
+
+  task automatic directed_protocol_checks();
+    int a, b, l, next;
+    // a: vs1 v4 read, vs2 v5 cross-lane, vd v6 through the write ports
+    a = m_expected;
+    set_desc(a, 1, 0, 0, VLEN / 8, 0, 1);
+    set_src(0, 4, 0, 0, 0);
+    set_src(1, 5, 0, 1, 0);
+    set_dest(6, 0, 0);
+    expect_issue(ERR_NONE, "protocol instruction a", 1);
+    // b: no destination, no operands
+    b = m_expected;
+    set_desc(b, 1, 0, 0, VLEN / 8, 0, 1);
+    expect_issue(ERR_NONE, "protocol instruction b", 1);
+    // l: a load to v12 with the mask operand
+    l = m_expected;
+    set_desc(l, 1, 0, 0, VLEN / 8, 0, 0);
+    set_dest(12, 0, 0);
+    expect_issue(ERR_NONE, "protocol instruction l", 1);
+    g_is_load[l] = 1;
+
+    expect_read(0, (l + 1) % NSLOT, 0, 0, ERR_NOTAG, "read of a free tag");
+    expect_read(0, a, 2, 0, ERR_OPERAND, "read of an undeclared operand");
+    expect_read(0, a, 1, 0, ERR_OPERAND, "read of a cross-lane operand");
+    expect_read(0, a, 0, WPR, ERR_RANGE, "read past the body");
+    if (WPR > 1) expect_read(0, a, 0, 1, ERR_ORDER, "read out of order");
+    expect_read(0, l, 3, 0, ERR_NONE, "mask read");
+    for (int g = 0; g < WPR; g++) expect_read(0, a, 0, g, ERR_NONE, "vs1 read");
+    expect_read(0, a, 0, 0, ERR_RANGE, "read after the end");
+
+    expect_write(0, (l + 1) % NSLOT, 0, 1, '1, ERR_NOTAG, "write of a free tag");
+    expect_write(0, b, 0, 1, '1, ERR_OPERAND, "write without destination");
+    expect_write(NW - 1, a, WPR, 1, '1, ERR_RANGE, "write past the body");
+    expect_write(0, a, 0, 1, '1, ERR_NONE, "closing write");
+    expect_write(NW - 1, a, 0, 0, '1, ERR_CLOSED, "write to a closed group");
+
+    expect_load((l + 1) % NSLOT, 0, 1, ERR_NOTAG, "load of a free tag");
+    expect_load(b, 0, 1, ERR_OPERAND, "load without destination");
+    expect_load(l, WPR, 1, ERR_RANGE, "load past the body");
+    tb_hold = 1;
+    expect_load(l, 0, 1, ERR_NONE, "closing load return");
+    expect_load(l, 0, 0, ERR_CLOSED, "load after the closing return");
+    tb_hold = 0;
+    while (b_tag.size() != 0) step();
+    expect_load(l, 0, 0, ERR_CLOSED, "load to a closed group");
+    expect_write(0, l, 0, 1, '1, ERR_CLOSED, "write to a group closed by a load");
+
+    // commit errors
+    d_cmt = 1;
+    d_cmt_tag = b;
+    step();
+    if (!e_valid[SRC_COMMIT]) fail("commit out of order accepted");
+    commit_all();
+    next = m_expected;
+    set_desc(next, 1, 0, 0, 1, 0, 1);
+    d_iss = 1;
+    d_cmt = 1;
+    d_cmt_tag = next;
+    step();
+    if (!last_iss_fire || !e_valid[SRC_COMMIT])
+      fail("commit of the tag issued in the same cycle accepted");
+    commit_all();
+    drain("protocol checks");
+    d_cmt = 1;
+    d_cmt_tag = m_expected;
+    step();
+    if (!e_valid[SRC_COMMIT]) fail("commit with nothing in flight accepted");
+    idle(2);
+  endtask
+
+  // MAIN
+  initial begin
+    int reset_left;
+    int stall_start;
+    m_seq_next = 0;
+    random_on = 0;
+    issue_on = 1;
+    inject_on = 1;
+    tb_hold = 0;
+    s_kill_valid = 1'b0;
+    s_kill_tag = '0;
+    s_kill_fault = 1'b0;
+    s_kill_index = '0;
+    rd_valid = '0;
+    rd_tag = '0;
+    rd_opnd = '0;
+    rd_group = '0;
+    wr_valid = '0;
+    wr_tag = '0;
+    wr_group = '0;
+    ld_tag = '0;
+    ld_group = '0;
+    set_desc(0, 1, 0, 0, 0, 0, 1);
+    m_reset();
+    lane_reset();
+    clear_directed();
+    for (int i = 0; i < NR; i++) last_rd_code[i] = -1;
+    for (int i = 0; i < NW; i++) last_wr_code[i] = -1;
+    last_ld_code  = -1;
+    last_iss_fire = 0;
+    for (int i = 0; i < 16; i++) begin
+      cov_iss[i] = 0;
+      cov_rd[i]  = 0;
+      cov_wr[i]  = 0;
+      cov_ld[i]  = 0;
+    end
+    foreach (cov_be[i]) cov_be[i] = 0;
+
+    for (int i = 0; i < 3; i++) step(1);
+    cov_reset++;
+    directed_issue_checks();
+    directed_protocol_checks();
+
+    // RANDOM TRAFFIC WITH RESETS IN FLIGHT
+    random_on = 1;
+    reset_left = 0;
+    last_progress = cycle;
+    for (int i = 0; i < TRAFFIC_CYCLES; i++) begin
+      if (reset_left == 0 && i % 7919 == 7918) begin
+        reset_left = $urandom_range(1, 3);
+        cov_reset++;
+      end
+      step(reset_left > 0);
+      if (reset_left > 0) begin
+        reset_left--;
+        last_progress = cycle;
+      end
+      if (cycle - last_progress > STALL_LIMIT) begin
+        dump_slots();
+        $fatal(1, "FAIL tb_chain: no issue or retire for %0d cycles", STALL_LIMIT);
+      end
+    end
+    drain("random traffic");
+    idle(4);
+
+    // COVERAGE
+    $display("issues %0d retires %0d resets %0d grants %0d accepts %0d ordering checks %0d",
+             cov_issue, cov_retire, cov_reset, cov_grant, cov_accept, cov_order_checks);
+    $display("RAW %0d WAW %0d WAR %0d commit errors %0d reserved-entry pushes %0d", cov_raw,
+             cov_waw, cov_war, cov_cmt_err, cov_reserved);
+    $display("accepted writes by EEW 8/16/32/64/1/element 0: %0d %0d %0d %0d %0d %0d", cov_be[0],
+             cov_be[1], cov_be[2], cov_be[3], cov_be[4], cov_be[5]);
+    for (int c = ERR_NONE; c <= ERR_NONSPEC; c++)
+    if (cov_iss[c] == 0) fail($sformatf("issue code %0d never seen", c));
+    for (int c = ERR_NOTAG; c <= ERR_ORDER; c++)
+    if (cov_rd[c] == 0) fail($sformatf("read code %0d never seen", c));
+    foreach (cov_wr[c]) begin
+      if ((c == ERR_NONE || (c >= ERR_NOTAG && c <= ERR_RANGE) || c == ERR_CLOSED) && cov_wr[c] == 0)
+        fail($sformatf("write code %0d never seen", c));
+      if ((c == ERR_NONE || (c >= ERR_NOTAG && c <= ERR_RANGE) || c == ERR_CLOSED) && cov_ld[c] == 0)
+        fail($sformatf("load code %0d never seen", c));
+    end
+    if (cov_raw == 0 || cov_waw == 0 || cov_war == 0) fail("a hazard kind was never seen");
+    if (cov_cmt_err == 0) fail("no commit error");
+    if (cov_retire < 500 || cov_reset < 3) fail("too few retires or resets");
+    for (int i = 0; i < 6; i++) begin
+      if (i == 3 && ELEN == 32) continue;
+      if (cov_be[i] == 0) fail($sformatf("no accepted write at EEW class %0d", i));
+    end
+    if (errors != 0) $fatal(1, "FAIL tb_chain: %0d errors", errors);
+    $display("PASS tb_chain");
+    $finish;
+  end
+
+endmodule

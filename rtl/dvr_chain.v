@@ -1,0 +1,1048 @@
+// Scoreboard of the eight instruction slots: issue checks, hazards, age, commit and retire.
+
+// The shared header and parameter list carry constants this unit does not use.
+/* verilator lint_off UNUSEDPARAM */
+module dvr_chain #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    s_iss_valid,
+    s_iss_ready,
+    s_iss_tag,
+    s_iss_spec,
+    s_iss_vsew,
+    s_iss_vlmul,
+    s_iss_vill,
+    s_iss_vl,
+    s_iss_vstart,
+    s_iss_vm,
+    s_iss_src_en,
+    s_iss_src_reg,
+    s_iss_src_eew,
+    s_iss_src_xlane,
+    s_iss_src_elem0,
+    s_iss_vd_en,
+    s_iss_vd_reg,
+    s_iss_vd_eew,
+    s_iss_vd_elem0,
+    s_cmt_valid,
+    s_cmt_tag,
+    s_kill_valid,
+    s_kill_ready,
+    s_kill_tag,
+    s_kill_fault,
+    s_kill_index,
+    m_rb_valid,
+    m_rb_tag,
+    m_rb_fault,
+    m_rb_vstart,
+    rd_valid,
+    rd_tag,
+    rd_opnd,
+    rd_group,
+    rd_req,
+    rd_drop,
+    rd_err_code,
+    rd_hazard,
+    rd_bank,
+    rd_row,
+    rd_age,
+    rd_grant,
+    wr_valid,
+    wr_tag,
+    wr_group,
+    wr_elem_en,
+    wr_last,
+    wr_req,
+    wr_drop,
+    wr_bank,
+    wr_row,
+    wr_age,
+    wr_be,
+    wr_accept,
+    ld_valid,
+    ld_tag,
+    ld_group,
+    ld_elem_en,
+    ld_last,
+    ld_push,
+    ld_drop,
+    ld_bank,
+    ld_row,
+    ld_be,
+    ld_tag_ready,
+    tb_free,
+    tb_cand_valid,
+    tb_cand_tag,
+    tb_cand_group,
+    tb_cand_last,
+    tb_cand_ok,
+    tb_cand_age,
+    tb_accept,
+    tag_busy,
+    head_tag,
+    err_valid,
+    err_code,
+    err_tag,
+    perf_iss_undo_stall,
+    perf_rollback,
+    perf_drain
+);
+  `include "dvr_defs.vh"
+
+  // CONSTANTS
+  localparam integer PTR_W = GRP_W + 1;
+  localparam integer NOPS = NSLOT * NOPND;
+  localparam integer OPS_W = TAG_W + OPND_W;
+  localparam integer BYTE_W = VL_W + 3;
+  localparam integer NSRC_ISS = 4;  // issue checks run on vs1, vs2, vs3 and the mask
+  localparam integer NBODY = NSRC_ISS + 1;  // and the destination
+  localparam [VL_W-1:0] VLEN_VL = VLEN[VL_W-1:0];
+  localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
+  localparam [GRP_W-1:0] GRP_TWO = 2;
+  localparam [BYTE_W-1:0] BYTE_ONE = 1;
+  localparam [3:0] TB_ONE = 4'd1;
+  localparam [3:0] TB_TWO = 4'd2;
+
+  // CLOCK AND RESET
+  input clk;
+  input rst_n;
+
+  // ISSUE
+  input s_iss_valid;
+  output s_iss_ready;
+  input [TAG_W-1:0] s_iss_tag;
+  input s_iss_spec;
+  input [2:0] s_iss_vsew;
+  input [2:0] s_iss_vlmul;
+  input s_iss_vill;
+  input [VL_W-1:0] s_iss_vl;
+  input [VL_W-1:0] s_iss_vstart;
+  input s_iss_vm;
+  input [2:0] s_iss_src_en;
+  input [3*REG_W-1:0] s_iss_src_reg;
+  input [3*3-1:0] s_iss_src_eew;
+  input [2:0] s_iss_src_xlane;
+  input [2:0] s_iss_src_elem0;
+  input s_iss_vd_en;
+  input [REG_W-1:0] s_iss_vd_reg;
+  input [2:0] s_iss_vd_eew;
+  input s_iss_vd_elem0;
+
+  // COMMIT, KILL AND ROLLBACK
+  input s_cmt_valid;
+  input [TAG_W-1:0] s_cmt_tag;
+  // Kill requests are not taken until the undo log is in place.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input s_kill_valid;
+  input [TAG_W-1:0] s_kill_tag;
+  input s_kill_fault;
+  input [VL_W-1:0] s_kill_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output s_kill_ready;
+  output m_rb_valid;
+  output [TAG_W-1:0] m_rb_tag;
+  output m_rb_fault;
+  output [VL_W-1:0] m_rb_vstart;
+
+  // READ LOOKUP
+  input [NR-1:0] rd_valid;
+  input [NR*TAG_W-1:0] rd_tag;
+  input [NR*OPND_W-1:0] rd_opnd;
+  input [NR*GRP_W-1:0] rd_group;
+  output [NR-1:0] rd_req;
+  output [NR-1:0] rd_drop;
+  output [NR*ERR_W-1:0] rd_err_code;
+  output [NR-1:0] rd_hazard;
+  output [NR*BANK_W-1:0] rd_bank;
+  output [NR*ROW_W-1:0] rd_row;
+  output [NR*TAG_W-1:0] rd_age;
+  input [NR-1:0] rd_grant;
+
+  // WRITE CHECK
+  input [NW-1:0] wr_valid;
+  input [NW*TAG_W-1:0] wr_tag;
+  input [NW*GRP_W-1:0] wr_group;
+  input [NW*DBYTES-1:0] wr_elem_en;
+  input [NW-1:0] wr_last;
+  output [NW-1:0] wr_req;
+  output [NW-1:0] wr_drop;
+  output [NW*BANK_W-1:0] wr_bank;
+  output [NW*ROW_W-1:0] wr_row;
+  output [NW*TAG_W-1:0] wr_age;
+  output [NW*DBYTES-1:0] wr_be;
+  input [NW-1:0] wr_accept;
+
+  // LOAD PORT AND TRANSFER BUFFER
+  input ld_valid;
+  input [TAG_W-1:0] ld_tag;
+  input [GRP_W-1:0] ld_group;
+  input [DBYTES-1:0] ld_elem_en;
+  input ld_last;
+  output ld_push;
+  output ld_drop;
+  output [BANK_W-1:0] ld_bank;
+  output [ROW_W-1:0] ld_row;
+  output [DBYTES-1:0] ld_be;
+  output [NSLOT-1:0] ld_tag_ready;
+  input [3:0] tb_free;
+  input tb_cand_valid;
+  input [TAG_W-1:0] tb_cand_tag;
+  input [GRP_W-1:0] tb_cand_group;
+  input tb_cand_last;
+  output tb_cand_ok;
+  output [TAG_W-1:0] tb_cand_age;
+  input tb_accept;
+  input [NSLOT-1:0] tag_busy;
+  output [TAG_W-1:0] head_tag;
+
+  // STATUS
+  output [NSRC-1:0] err_valid;
+  output [NSRC*ERR_W-1:0] err_code;
+  output [NSRC*TAG_W-1:0] err_tag;
+  output perf_iss_undo_stall;
+  output perf_rollback;
+  output perf_drain;
+
+  // SLOT STATE
+  reg [NSLOT-1:0] valid_reg;
+  reg [NSLOT-1:0] committed_reg;
+  // The undo log will read the speculative flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [NSLOT-1:0] spec_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [TAG_W-1:0] expected_reg;
+  reg [TAG_W-1:0] head_reg;
+
+  // DESTINATIONS
+  reg [NSLOT-1:0] vd_en_reg;
+  reg [NSLOT*REG_W-1:0] vd_base_reg;
+  reg [NSLOT*3-1:0] vd_eew_reg;
+  reg [NSLOT*PTR_W-1:0] vd_lo_reg;
+  reg [NSLOT*PTR_W-1:0] vd_hi_reg;
+  reg [NSLOT*BYTE_W-1:0] vd_byte_lo_reg;  // body bytes [lo, hi) for byte enables
+  reg [NSLOT*BYTE_W-1:0] vd_byte_hi_reg;
+  reg [NSLOT*NGRP-1:0] closed_reg;
+  reg [NSLOT*NGRP-1:0] ld_last_reg;  // closing load return taken
+
+  // READ OPERANDS, INDEX TAG x NOPND + OPERAND
+  reg [NOPS-1:0] op_en_reg;  // declared and read through the read ports
+  reg [NOPS*REG_W-1:0] op_base_reg;
+  reg [NOPS*PTR_W-1:0] op_lo_reg;
+  reg [NOPS*PTR_W-1:0] op_hi_reg;
+  reg [NOPS*PTR_W-1:0] op_ptr_reg;  // next group to read
+  reg [NOPS*WORD_W-1:0] op_word_reg;  // map of the next group
+  reg [NOPS*BANK_W-1:0] op_bank_reg;
+  reg [NOPS*ROW_W-1:0] op_row_reg;
+  reg [NOPS*WORD_W-1:0] op_after_word_reg;  // map of the group after it
+  reg [NOPS*BANK_W-1:0] op_after_bank_reg;
+  reg [NOPS*ROW_W-1:0] op_after_row_reg;
+
+  // ERROR REPORT
+  reg [NSRC-1:0] err_valid_reg;
+  reg [NSRC*ERR_W-1:0] err_code_reg;
+  reg [NSRC*TAG_W-1:0] err_tag_reg;
+
+  genvar go;
+  genvar gp;
+
+  // AGE
+  // The rank of a tag is its distance from head, so rank 0 is the oldest.
+  reg [NSLOT*TAG_W-1:0] rank;
+  reg [NSLOT*NSLOT-1:0] older;  // row t: valid slots older than tag t
+
+  always @* begin : p_age
+    integer t;
+    integer s;
+    for (t = 0; t < NSLOT; t = t + 1) begin
+      rank[t*TAG_W+:TAG_W] = t[TAG_W-1:0] - head_reg;
+    end
+    for (t = 0; t < NSLOT; t = t + 1) begin
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        older[t*NSLOT+s] = valid_reg[s] & (rank[s*TAG_W+:TAG_W] < rank[t*TAG_W+:TAG_W]);
+      end
+    end
+  end
+
+  // SLOT PROGRESS
+  reg [NSLOT-1:0] dest_done;
+  reg [NSLOT-1:0] reads_done;
+  reg [NSLOT-1:0] open;
+  reg [NSLOT-1:0] oldest_open;
+  reg [NSLOT-1:0] retire;
+  reg [NSLOT-1:0] uncommitted;
+
+  always @* begin : p_progress
+    integer s;
+    integer i;
+    for (s = 0; s < NSLOT; s = s + 1) begin
+      dest_done[s]  = &closed_reg[s*NGRP+:NGRP];
+      reads_done[s] = 1'b1;
+    end
+    for (i = 0; i < NOPS; i = i + 1) begin
+      if (op_en_reg[i] && (op_ptr_reg[i*PTR_W+:PTR_W] < op_hi_reg[i*PTR_W+:PTR_W])) begin
+        reads_done[i/NOPND] = 1'b0;
+      end
+    end
+    open = valid_reg & ~dest_done;
+    uncommitted = valid_reg & ~committed_reg;
+    for (s = 0; s < NSLOT; s = s + 1) begin
+      oldest_open[s] = open[s] & ~|(open & older[s*NSLOT+:NSLOT]);
+    end
+    retire = valid_reg & committed_reg & dest_done & reads_done & ~tag_busy;
+  end
+
+  // ISSUE CHECKS
+  wire iss_fire = s_iss_valid & s_iss_ready;
+  wire [NBODY-1:0] body_declared = {s_iss_vd_en, ~s_iss_vm, s_iss_src_en};
+  wire [NBODY*3-1:0] body_eew = {s_iss_vd_eew, EEW_1, s_iss_src_eew};
+  wire [NBODY-1:0] body_elem0 = {s_iss_vd_elem0, 1'b0, s_iss_src_elem0};
+  wire [NBODY*REG_W-1:0] body_reg = {s_iss_vd_reg, {REG_W{1'b0}}, s_iss_src_reg};
+  wire [NBODY-1:0] body_err_sew;
+  wire [NBODY-1:0] body_err_emul;
+  wire [NBODY-1:0] body_err_align;
+  wire [NBODY*PTR_W-1:0] body_lo;
+  wire [NBODY*PTR_W-1:0] body_hi;
+
+  generate
+    for (go = 0; go < NBODY; go = go + 1) begin : g_body
+      dvr_body #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_body (
+          .vsew(s_iss_vsew),
+          .vlmul(s_iss_vlmul),
+          .vl(s_iss_vl),
+          .vstart(s_iss_vstart),
+          .eew(body_eew[go*3+:3]),
+          .elem0(body_elem0[go]),
+          .is_dest(go == NSRC_ISS),
+          .base_reg(body_reg[go*REG_W+:REG_W]),
+          .err_sew(body_err_sew[go]),
+          .err_emul(body_err_emul[go]),
+          .err_align(body_err_align[go]),
+          .body_lo(body_lo[go*PTR_W+:PTR_W]),
+          .body_hi(body_hi[go*PTR_W+:PTR_W])
+      );
+    end
+  endgenerate
+
+  // VLMAX = VLEN >> (3 + vsew - log2 LMUL), a shift of 0 to 9
+  wire [3:0] vlmax_shift = 4'd3 + {2'b00, s_iss_vsew[1:0]} - {s_iss_vlmul[2], s_iss_vlmul};
+  wire [VL_W-1:0] vlmax = VLEN_VL >> vlmax_shift;
+
+  wire iss_err_vill = s_iss_vill | s_iss_vsew[2] | (s_iss_vlmul == VLMUL_RSV);
+  wire iss_err_sew = ((ELEN < 64) & (s_iss_vsew == VSEW_E64)) | |(body_declared & body_err_sew);
+  wire iss_err_emul = |(body_declared & body_err_emul);
+  wire iss_err_align = |(body_declared & body_err_align);
+  wire iss_err_vl = (s_iss_vl > vlmax);
+  wire iss_err_tag = (s_iss_tag != expected_reg);
+  wire iss_err_nonspec = ~s_iss_spec & |uncommitted;
+  reg [ERR_W-1:0] iss_code;
+
+  always @* begin
+    if (iss_err_vill) begin
+      iss_code = ERR_VILL;
+    end else if (iss_err_sew) begin
+      iss_code = ERR_SEW;
+    end else if (iss_err_emul) begin
+      iss_code = ERR_EMUL;
+    end else if (iss_err_align) begin
+      iss_code = ERR_ALIGN;
+    end else if (iss_err_vl) begin
+      iss_code = ERR_VL;
+    end else if (iss_err_tag) begin
+      iss_code = ERR_TAG;
+    end else if (iss_err_nonspec) begin
+      iss_code = ERR_NONSPEC;
+    end else begin
+      iss_code = ERR_NONE;
+    end
+  end
+
+  wire iss_ok = (iss_code == ERR_NONE);
+
+  // ISSUE SLOT CONTENTS
+  // A refused instruction keeps no operands and no destination, so it is
+  // complete at issue.
+  wire [PTR_W-1:0] iss_vd_lo = body_lo[NSRC_ISS*PTR_W+:PTR_W];
+  wire [PTR_W-1:0] iss_vd_hi = body_hi[NSRC_ISS*PTR_W+:PTR_W];
+  wire [NSRC_ISS-1:0] iss_op_xlane = {1'b0, s_iss_src_xlane};
+  wire [NSRC_ISS-1:0] iss_op_en = body_declared[NSRC_ISS-1:0] & ~iss_op_xlane & {NSRC_ISS{iss_ok}};
+  reg [NGRP-1:0] iss_closed;
+  reg [BYTE_W-1:0] iss_byte_lo;
+  reg [BYTE_W-1:0] iss_byte_hi;
+  reg [BYTE_W-1:0] iss_vl_wide;
+  reg [BYTE_W-1:0] iss_vstart_wide;
+
+  always @* begin : p_iss_slot
+    integer g;
+    for (g = 0; g < NGRP; g = g + 1) begin
+      iss_closed[g] = ~(iss_ok & s_iss_vd_en & (g >= iss_vd_lo) & (g < iss_vd_hi));
+    end
+
+    iss_vl_wide = {BYTE_W{1'b0}};
+    iss_vl_wide[VL_W-1:0] = s_iss_vl;
+    iss_vstart_wide = {BYTE_W{1'b0}};
+    iss_vstart_wide[VL_W-1:0] = s_iss_vstart;
+    if (s_iss_vd_elem0) begin
+      // Exactly the bytes of element 0
+      iss_byte_lo = {BYTE_W{1'b0}};
+      if (s_iss_vd_eew == EEW_1) begin
+        iss_byte_hi = BYTE_ONE;
+      end else begin
+        iss_byte_hi = BYTE_ONE << s_iss_vd_eew[1:0];
+      end
+    end else if (s_iss_vd_eew == EEW_1) begin
+      // Mask layout: every byte that holds a bit of the body
+      iss_byte_lo = iss_vstart_wide >> 3;
+      iss_byte_hi = (iss_vl_wide + 'd7) >> 3;
+    end else begin
+      iss_byte_lo = iss_vstart_wide << s_iss_vd_eew[1:0];
+      iss_byte_hi = iss_vl_wide << s_iss_vd_eew[1:0];
+    end
+  end
+
+  // Maps of the first two body groups of every operand
+  wire [NSRC_ISS*WORD_W-1:0] iss_word;
+  wire [NSRC_ISS*BANK_W-1:0] iss_bank;
+  wire [ NSRC_ISS*ROW_W-1:0] iss_row;
+  wire [NSRC_ISS*WORD_W-1:0] iss_after_word;
+  wire [NSRC_ISS*BANK_W-1:0] iss_after_bank;
+  wire [ NSRC_ISS*ROW_W-1:0] iss_after_row;
+
+  generate
+    for (go = 0; go < NSRC_ISS; go = go + 1) begin : g_iss_map
+      wire [GRP_W-1:0] first = body_lo[go*PTR_W+:GRP_W];
+      wire [GRP_W-1:0] second = first + {{(GRP_W - 1) {1'b0}}, 1'b1};
+
+      dvr_map #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_first (
+          .base_reg(body_reg[go*REG_W+:REG_W]),
+          .group(first),
+          .word(iss_word[go*WORD_W+:WORD_W]),
+          .bank(iss_bank[go*BANK_W+:BANK_W]),
+          .row(iss_row[go*ROW_W+:ROW_W])
+      );
+
+      dvr_map #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_second (
+          .base_reg(body_reg[go*REG_W+:REG_W]),
+          .group(second),
+          .word(iss_after_word[go*WORD_W+:WORD_W]),
+          .bank(iss_after_bank[go*BANK_W+:BANK_W]),
+          .row(iss_after_row[go*ROW_W+:ROW_W])
+      );
+    end
+  endgenerate
+
+  // READ LOOKUP
+  wire [NR-1:0] rd_take = rd_grant & rd_req;
+  wire [NR*WORD_W-1:0] rd_after_word;
+  wire [NR*BANK_W-1:0] rd_after_bank;
+  wire [NR*ROW_W-1:0] rd_after_row;
+  wire [NR*NOPS-1:0] rd_take_op;  // port p: one-hot operand granted
+
+  generate
+    for (gp = 0; gp < NR; gp = gp + 1) begin : g_rd
+      wire [TAG_W-1:0] tag = rd_tag[gp*TAG_W+:TAG_W];
+      wire [OPS_W-1:0] op = {tag, rd_opnd[gp*OPND_W+:OPND_W]};
+      wire [GRP_W-1:0] group = rd_group[gp*GRP_W+:GRP_W];
+      wire [PTR_W-1:0] group_wide = {1'b0, group};
+      wire [PTR_W-1:0] lo = op_lo_reg[op*PTR_W+:PTR_W];
+      wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
+      wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
+      wire raw;
+      // Read operands never wait on younger readers.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire war_unused;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [ERR_W-1:0] code;
+
+      always @* begin
+        if (!valid_reg[tag]) begin
+          code = ERR_NOTAG;
+        end else if (!op_en_reg[op]) begin
+          code = ERR_OPERAND;
+        end else if ((group_wide < lo) || (group_wide >= hi) || (ptr >= hi)) begin
+          code = ERR_RANGE;
+        end else if (group_wide != ptr) begin
+          code = ERR_ORDER;
+        end else begin
+          code = ERR_NONE;
+        end
+      end
+
+      dvr_hazard #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_raw (
+          .word(op_word_reg[op*WORD_W+:WORD_W]),
+          .older(older[tag*NSLOT+:NSLOT]),
+          .vd_base(vd_base_reg),
+          .closed(closed_reg),
+          .op_en(op_en_reg),
+          .op_base(op_base_reg),
+          .op_ptr(op_ptr_reg),
+          .op_hi(op_hi_reg),
+          .dest_hit(raw),
+          .read_hit(war_unused)
+      );
+
+      dvr_map #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_after (
+          .base_reg(op_base_reg[op*REG_W+:REG_W]),
+          .group(group + GRP_TWO),
+          .word(rd_after_word[gp*WORD_W+:WORD_W]),
+          .bank(rd_after_bank[gp*BANK_W+:BANK_W]),
+          .row(rd_after_row[gp*ROW_W+:ROW_W])
+      );
+
+      wire lookup = rst_n & rd_valid[gp];
+
+      assign rd_req[gp] = lookup & (code == ERR_NONE) & ~raw;
+      assign rd_hazard[gp] = lookup & (code == ERR_NONE) & raw;
+      assign rd_drop[gp] = lookup & (code != ERR_NONE);
+      assign rd_err_code[gp*ERR_W+:ERR_W] = rd_drop[gp] ? code : ERR_NONE;
+      assign rd_bank[gp*BANK_W+:BANK_W] = op_bank_reg[op*BANK_W+:BANK_W];
+      assign rd_row[gp*ROW_W+:ROW_W] = op_row_reg[op*ROW_W+:ROW_W];
+      assign rd_age[gp*TAG_W+:TAG_W] = rank[tag*TAG_W+:TAG_W];
+      assign rd_take_op[gp*NOPS+:NOPS] = {{(NOPS - 1) {1'b0}}, rd_take[gp]} << op;
+    end
+  endgenerate
+
+  // READ GRANT SELECT
+  // An operand is granted on one port at most, so the port's maps are
+  // picked with an AND-OR rather than a priority chain.
+  reg [NOPS-1:0] op_take;
+  reg [NOPS*WORD_W-1:0] op_take_word;
+  reg [NOPS*BANK_W-1:0] op_take_bank;
+  reg [NOPS*ROW_W-1:0] op_take_row;
+
+  always @* begin : p_take
+    integer i;
+    integer p;
+    op_take = {NOPS{1'b0}};
+    op_take_word = {NOPS * WORD_W{1'b0}};
+    op_take_bank = {NOPS * BANK_W{1'b0}};
+    op_take_row = {NOPS * ROW_W{1'b0}};
+    for (i = 0; i < NOPS; i = i + 1) begin
+      for (p = 0; p < NR; p = p + 1) begin
+        op_take[i] = op_take[i] | rd_take_op[p*NOPS+i];
+        op_take_word[i*WORD_W+:WORD_W] = op_take_word[i*WORD_W+:WORD_W] |
+            ({WORD_W{rd_take_op[p*NOPS+i]}} & rd_after_word[p*WORD_W+:WORD_W]);
+        op_take_bank[i*BANK_W+:BANK_W] = op_take_bank[i*BANK_W+:BANK_W] |
+            ({BANK_W{rd_take_op[p*NOPS+i]}} & rd_after_bank[p*BANK_W+:BANK_W]);
+        op_take_row[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W] |
+            ({ROW_W{rd_take_op[p*NOPS+i]}} & rd_after_row[p*ROW_W+:ROW_W]);
+      end
+    end
+  end
+
+  // WRITE CHECK
+  wire [NW*WORD_W-1:0] wr_word;
+  reg  [ NW*ERR_W-1:0] wr_code;
+
+  generate
+    for (gp = 0; gp < NW; gp = gp + 1) begin : g_wr
+      wire [TAG_W-1:0] tag = wr_tag[gp*TAG_W+:TAG_W];
+      wire [GRP_W-1:0] group = wr_group[gp*GRP_W+:GRP_W];
+      wire [PTR_W-1:0] group_wide = {1'b0, group};
+      wire waw;
+      wire war;
+      reg [ERR_W-1:0] code;
+
+      always @* begin
+        if (!valid_reg[tag]) begin
+          code = ERR_NOTAG;
+        end else if (!vd_en_reg[tag]) begin
+          code = ERR_OPERAND;
+        end else if ((group_wide < vd_lo_reg[tag*PTR_W+:PTR_W]) ||
+                     (group_wide >= vd_hi_reg[tag*PTR_W+:PTR_W])) begin
+          code = ERR_RANGE;
+        end else if (closed_reg[{tag, group}]) begin
+          code = ERR_CLOSED;
+        end else begin
+          code = ERR_NONE;
+        end
+        wr_code[gp*ERR_W+:ERR_W] = code;
+      end
+
+      dvr_map #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_map (
+          .base_reg(vd_base_reg[tag*REG_W+:REG_W]),
+          .group(group),
+          .word(wr_word[gp*WORD_W+:WORD_W]),
+          .bank(wr_bank[gp*BANK_W+:BANK_W]),
+          .row(wr_row[gp*ROW_W+:ROW_W])
+      );
+
+      dvr_hazard #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_hazard (
+          .word(wr_word[gp*WORD_W+:WORD_W]),
+          .older(older[tag*NSLOT+:NSLOT]),
+          .vd_base(vd_base_reg),
+          .closed(closed_reg),
+          .op_en(op_en_reg),
+          .op_base(op_base_reg),
+          .op_ptr(op_ptr_reg),
+          .op_hi(op_hi_reg),
+          .dest_hit(waw),
+          .read_hit(war)
+      );
+
+      dvr_byteen #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_byteen (
+          .eew(vd_eew_reg[tag*3+:3]),
+          .byte_lo(vd_byte_lo_reg[tag*BYTE_W+:BYTE_W]),
+          .byte_hi(vd_byte_hi_reg[tag*BYTE_W+:BYTE_W]),
+          .group(group),
+          .elem_en(wr_elem_en[gp*DBYTES+:DBYTES]),
+          .be(wr_be[gp*DBYTES+:DBYTES])
+      );
+
+      wire check = rst_n & wr_valid[gp];
+
+      assign wr_req[gp] = check & (code == ERR_NONE) & ~waw & ~war;
+      assign wr_drop[gp] = check & (code != ERR_NONE);
+      assign wr_age[gp*TAG_W+:TAG_W] = rank[tag*TAG_W+:TAG_W];
+    end
+  endgenerate
+
+  // LOAD PORT
+  // The transfer buffer keeps its last entry for the oldest tag with open
+  // destination groups, so that tag can always make progress.
+  wire tb_two_free = (tb_free >= TB_TWO);
+  wire tb_one_free = (tb_free == TB_ONE);
+
+  assign ld_tag_ready = {NSLOT{rst_n}} & valid_reg & ({NSLOT{tb_two_free}} | ({NSLOT{tb_one_free}} & oldest_open));
+
+  wire [PTR_W-1:0] ld_group_wide = {1'b0, ld_group};
+  reg  [ERR_W-1:0] ld_code;
+
+  always @* begin
+    if (!valid_reg[ld_tag]) begin
+      ld_code = ERR_NOTAG;
+    end else if (!vd_en_reg[ld_tag]) begin
+      ld_code = ERR_OPERAND;
+    end else if ((ld_group_wide < vd_lo_reg[ld_tag*PTR_W+:PTR_W]) ||
+                 (ld_group_wide >= vd_hi_reg[ld_tag*PTR_W+:PTR_W])) begin
+      ld_code = ERR_RANGE;
+    end else if (closed_reg[{ld_tag, ld_group}] || ld_last_reg[{ld_tag, ld_group}]) begin
+      ld_code = ERR_CLOSED;
+    end else begin
+      ld_code = ERR_NONE;
+    end
+  end
+
+  // The load word is not needed, since hazards are checked when a return leaves the buffer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_W-1:0] ld_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dvr_map #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_ld_map (
+      .base_reg(vd_base_reg[ld_tag*REG_W+:REG_W]),
+      .group(ld_group),
+      .word(ld_word),
+      .bank(ld_bank),
+      .row(ld_row)
+  );
+
+  dvr_byteen #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_ld_byteen (
+      .eew(vd_eew_reg[ld_tag*3+:3]),
+      .byte_lo(vd_byte_lo_reg[ld_tag*BYTE_W+:BYTE_W]),
+      .byte_hi(vd_byte_hi_reg[ld_tag*BYTE_W+:BYTE_W]),
+      .group(ld_group),
+      .elem_en(ld_elem_en),
+      .be(ld_be)
+  );
+
+  assign ld_drop = rst_n & ld_valid & (ld_code != ERR_NONE);
+  assign ld_push = ld_valid & (ld_code == ERR_NONE) & ld_tag_ready[ld_tag];
+
+  // TRANSFER BUFFER CANDIDATE
+  wire [WORD_W-1:0] tb_cand_word;
+  // Bank and row of a buffered return were taken at the load handshake.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BANK_W-1:0] tb_cand_bank;
+  wire [ROW_W-1:0] tb_cand_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire tb_cand_waw;
+  wire tb_cand_war;
+
+  dvr_map #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_tb_map (
+      .base_reg(vd_base_reg[tb_cand_tag*REG_W+:REG_W]),
+      .group(tb_cand_group),
+      .word(tb_cand_word),
+      .bank(tb_cand_bank),
+      .row(tb_cand_row)
+  );
+
+  dvr_hazard #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_tb_hazard (
+      .word(tb_cand_word),
+      .older(older[tb_cand_tag*NSLOT+:NSLOT]),
+      .vd_base(vd_base_reg),
+      .closed(closed_reg),
+      .op_en(op_en_reg),
+      .op_base(op_base_reg),
+      .op_ptr(op_ptr_reg),
+      .op_hi(op_hi_reg),
+      .dest_hit(tb_cand_waw),
+      .read_hit(tb_cand_war)
+  );
+
+  assign tb_cand_ok  = rst_n & tb_cand_valid & valid_reg[tb_cand_tag] & ~tb_cand_waw & ~tb_cand_war;
+  assign tb_cand_age = rank[tb_cand_tag*TAG_W+:TAG_W];
+
+  // COMMIT
+  wire [TAG_W-1:0] cmt_tag = s_cmt_tag;
+  wire cmt_oldest = uncommitted[cmt_tag] & ~|(uncommitted & older[cmt_tag*NSLOT+:NSLOT]);
+  wire cmt_ok = s_cmt_valid & cmt_oldest;
+  wire cmt_err = s_cmt_valid & ~cmt_oldest;
+
+  // NEXT SLOT STATE
+  reg [NSLOT-1:0] valid_next;
+  reg [NSLOT-1:0] committed_next;
+  reg [NSLOT-1:0] spec_next;
+  reg [TAG_W-1:0] expected_next;
+  reg [TAG_W-1:0] head_next;
+  reg [NSLOT-1:0] vd_en_next;
+  reg [NSLOT*REG_W-1:0] vd_base_next;
+  reg [NSLOT*3-1:0] vd_eew_next;
+  reg [NSLOT*PTR_W-1:0] vd_lo_next;
+  reg [NSLOT*PTR_W-1:0] vd_hi_next;
+  reg [NSLOT*BYTE_W-1:0] vd_byte_lo_next;
+  reg [NSLOT*BYTE_W-1:0] vd_byte_hi_next;
+  reg [NSLOT*NGRP-1:0] closed_next;
+  reg [NSLOT*NGRP-1:0] ld_last_next;
+  reg [NOPS-1:0] op_en_next;
+  reg [NOPS*REG_W-1:0] op_base_next;
+  reg [NOPS*PTR_W-1:0] op_lo_next;
+  reg [NOPS*PTR_W-1:0] op_hi_next;
+  reg [NOPS*PTR_W-1:0] op_ptr_next;
+  reg [NOPS*WORD_W-1:0] op_word_next;
+  reg [NOPS*BANK_W-1:0] op_bank_next;
+  reg [NOPS*ROW_W-1:0] op_row_next;
+  reg [NOPS*WORD_W-1:0] op_after_word_next;
+  reg [NOPS*BANK_W-1:0] op_after_bank_next;
+  reg [NOPS*ROW_W-1:0] op_after_row_next;
+
+  always @* begin : p_next
+    integer p;
+    integer o;
+    integer i;
+    reg [TAG_W-1:0] close_tag;
+    reg [OPS_W-1:0] fill_op;
+
+    fill_op = {OPS_W{1'b0}};
+    valid_next = valid_reg & ~retire;
+    committed_next = committed_reg;
+    spec_next = spec_reg;
+    expected_next = expected_reg;
+    vd_en_next = vd_en_reg;
+    vd_base_next = vd_base_reg;
+    vd_eew_next = vd_eew_reg;
+    vd_lo_next = vd_lo_reg;
+    vd_hi_next = vd_hi_reg;
+    vd_byte_lo_next = vd_byte_lo_reg;
+    vd_byte_hi_next = vd_byte_hi_reg;
+    closed_next = closed_reg;
+    ld_last_next = ld_last_reg;
+    op_en_next = op_en_reg;
+    op_base_next = op_base_reg;
+    op_lo_next = op_lo_reg;
+    op_hi_next = op_hi_reg;
+    op_ptr_next = op_ptr_reg;
+    op_word_next = op_word_reg;
+    op_bank_next = op_bank_reg;
+    op_row_next = op_row_reg;
+    op_after_word_next = op_after_word_reg;
+    op_after_bank_next = op_after_bank_reg;
+    op_after_row_next = op_after_row_reg;
+
+    // Commit
+    if (cmt_ok) begin
+      committed_next[cmt_tag] = 1'b1;
+    end
+
+    // Read grants shift the operand's maps
+    for (i = 0; i < NOPS; i = i + 1) begin
+      if (op_take[i]) begin
+        op_ptr_next[i*PTR_W+:PTR_W] = op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE;
+        op_word_next[i*WORD_W+:WORD_W] = op_after_word_reg[i*WORD_W+:WORD_W];
+        op_bank_next[i*BANK_W+:BANK_W] = op_after_bank_reg[i*BANK_W+:BANK_W];
+        op_row_next[i*ROW_W+:ROW_W] = op_after_row_reg[i*ROW_W+:ROW_W];
+        op_after_word_next[i*WORD_W+:WORD_W] = op_take_word[i*WORD_W+:WORD_W];
+        op_after_bank_next[i*BANK_W+:BANK_W] = op_take_bank[i*BANK_W+:BANK_W];
+        op_after_row_next[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W];
+      end
+    end
+
+    // Closing writes and returns
+    for (p = 0; p < NW; p = p + 1) begin
+      close_tag = wr_tag[p*TAG_W+:TAG_W];
+      if (wr_accept[p] && wr_req[p] && wr_last[p]) begin
+        closed_next[{close_tag, wr_group[p*GRP_W+:GRP_W]}] = 1'b1;
+      end
+    end
+    if (tb_accept && tb_cand_ok && tb_cand_last) begin
+      closed_next[{tb_cand_tag, tb_cand_group}] = 1'b1;
+    end
+    if (ld_push && ld_last) begin
+      ld_last_next[{ld_tag, ld_group}] = 1'b1;
+    end
+
+    // Issue into the expected slot
+    if (iss_fire) begin
+      valid_next[expected_reg] = 1'b1;
+      committed_next[expected_reg] = 1'b0;
+      spec_next[expected_reg] = s_iss_spec;
+      expected_next = expected_reg + 1'b1;
+      vd_en_next[expected_reg] = iss_ok & s_iss_vd_en;
+      vd_base_next[expected_reg*REG_W+:REG_W] = s_iss_vd_reg;
+      vd_eew_next[expected_reg*3+:3] = s_iss_vd_eew;
+      vd_lo_next[expected_reg*PTR_W+:PTR_W] = iss_vd_lo;
+      vd_hi_next[expected_reg*PTR_W+:PTR_W] = iss_vd_hi;
+      vd_byte_lo_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_lo;
+      vd_byte_hi_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_hi;
+      closed_next[expected_reg*NGRP+:NGRP] = iss_closed;
+      ld_last_next[expected_reg*NGRP+:NGRP] = {NGRP{1'b0}};
+      for (o = 0; o < NSRC_ISS; o = o + 1) begin
+        fill_op = {expected_reg, o[OPND_W-1:0]};
+        op_en_next[fill_op] = iss_op_en[o];
+        op_base_next[fill_op*REG_W+:REG_W] = body_reg[o*REG_W+:REG_W];
+        op_lo_next[fill_op*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
+        op_hi_next[fill_op*PTR_W+:PTR_W] = body_hi[o*PTR_W+:PTR_W];
+        // A cross-lane source is released at issue.
+        op_ptr_next[fill_op*PTR_W+:PTR_W] = iss_op_xlane[o] ? body_hi[o*PTR_W+:PTR_W] : body_lo[o*PTR_W+:PTR_W];
+        op_word_next[fill_op*WORD_W+:WORD_W] = iss_word[o*WORD_W+:WORD_W];
+        op_bank_next[fill_op*BANK_W+:BANK_W] = iss_bank[o*BANK_W+:BANK_W];
+        op_row_next[fill_op*ROW_W+:ROW_W] = iss_row[o*ROW_W+:ROW_W];
+        op_after_word_next[fill_op*WORD_W+:WORD_W] = iss_after_word[o*WORD_W+:WORD_W];
+        op_after_bank_next[fill_op*BANK_W+:BANK_W] = iss_after_bank[o*BANK_W+:BANK_W];
+        op_after_row_next[fill_op*ROW_W+:ROW_W] = iss_after_row[o*ROW_W+:ROW_W];
+      end
+    end
+  end
+
+  // HEAD
+  // Head moves to the oldest slot still in flight, or to the expected tag.
+  always @* begin : p_head
+    integer i;
+    reg [TAG_W-1:0] probe;
+    reg found;
+    head_next = expected_next;
+    found = 1'b0;
+    for (i = 0; i < NSLOT; i = i + 1) begin
+      probe = head_reg + i[TAG_W-1:0];
+      if (!found && valid_next[probe]) begin
+        head_next = probe;
+        found = 1'b1;
+      end
+    end
+  end
+
+  // ERROR SOURCES
+  reg [NSRC-1:0] err_valid_next;
+  reg [NSRC*ERR_W-1:0] err_code_next;
+  reg [NSRC*TAG_W-1:0] err_tag_next;
+
+  always @* begin : p_errors
+    integer p;
+    err_valid_next = {NSRC{1'b0}};
+    err_code_next  = {NSRC * ERR_W{1'b0}};
+    err_tag_next   = {NSRC * TAG_W{1'b0}};
+
+    if (iss_fire && !iss_ok) begin
+      err_valid_next[SRC_ISSUE] = 1'b1;
+      err_code_next[SRC_ISSUE*ERR_W+:ERR_W] = iss_code;
+      err_tag_next[SRC_ISSUE*TAG_W+:TAG_W] = expected_reg;
+    end
+    if (cmt_err) begin
+      err_valid_next[SRC_COMMIT] = 1'b1;
+      err_code_next[SRC_COMMIT*ERR_W+:ERR_W] = ERR_COMMIT;
+      err_tag_next[SRC_COMMIT*TAG_W+:TAG_W] = s_cmt_tag;
+    end
+    if (ld_drop) begin
+      err_valid_next[SRC_LOAD] = 1'b1;
+      err_code_next[SRC_LOAD*ERR_W+:ERR_W] = ld_code;
+      err_tag_next[SRC_LOAD*TAG_W+:TAG_W] = ld_tag;
+    end
+    for (p = 0; p < NW; p = p + 1) begin
+      if (wr_drop[p]) begin
+        err_valid_next[SRC_WRITE+p] = 1'b1;
+        err_code_next[(SRC_WRITE+p)*ERR_W+:ERR_W] = wr_code[p*ERR_W+:ERR_W];
+        err_tag_next[(SRC_WRITE+p)*TAG_W+:TAG_W] = wr_tag[p*TAG_W+:TAG_W];
+      end
+    end
+  end
+
+  // REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {NSLOT{1'b0}};
+      committed_reg <= {NSLOT{1'b0}};
+      expected_reg <= {TAG_W{1'b0}};
+      head_reg <= {TAG_W{1'b0}};
+      err_valid_reg <= {NSRC{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
+      committed_reg <= committed_next;
+      expected_reg <= expected_next;
+      head_reg <= head_next;
+      err_valid_reg <= err_valid_next;
+    end
+  end
+
+  // Slot contents are qualified by valid_reg and need no reset.
+  always @(posedge clk) begin
+    spec_reg <= spec_next;
+    vd_en_reg <= vd_en_next;
+    vd_base_reg <= vd_base_next;
+    vd_eew_reg <= vd_eew_next;
+    vd_lo_reg <= vd_lo_next;
+    vd_hi_reg <= vd_hi_next;
+    vd_byte_lo_reg <= vd_byte_lo_next;
+    vd_byte_hi_reg <= vd_byte_hi_next;
+    closed_reg <= closed_next;
+    ld_last_reg <= ld_last_next;
+    op_en_reg <= op_en_next;
+    op_base_reg <= op_base_next;
+    op_lo_reg <= op_lo_next;
+    op_hi_reg <= op_hi_next;
+    op_ptr_reg <= op_ptr_next;
+    op_word_reg <= op_word_next;
+    op_bank_reg <= op_bank_next;
+    op_row_reg <= op_row_next;
+    op_after_word_reg <= op_after_word_next;
+    op_after_bank_reg <= op_after_bank_next;
+    op_after_row_reg <= op_after_row_next;
+    err_code_reg <= err_code_next;
+    err_tag_reg <= err_tag_next;
+  end
+
+  // OUTPUTS
+  assign s_iss_ready = rst_n & ~valid_reg[expected_reg];
+  assign head_tag = head_reg;
+
+  // Reports of the cycle before a reset are dropped with the rest of the state.
+  assign err_valid = err_valid_reg & {NSRC{rst_n}};
+  assign err_code = err_code_reg;
+  assign err_tag = err_tag_reg;
+
+  // KILL AND ROLLBACK
+  // Kills are refused until the undo log is in place.
+  assign s_kill_ready = 1'b0;
+  assign m_rb_valid = 1'b0;
+  assign m_rb_tag = {TAG_W{1'b0}};
+  assign m_rb_fault = 1'b0;
+  assign m_rb_vstart = {VL_W{1'b0}};
+  assign perf_iss_undo_stall = 1'b0;
+  assign perf_rollback = 1'b0;
+  assign perf_drain = 1'b0;
+
+endmodule

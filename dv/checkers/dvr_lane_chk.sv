@@ -1,0 +1,99 @@
+// Assertions bound to every lane slice.
+module dvr_lane_chk #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    rd_req,
+    rd_drop,
+    rd_bank,
+    rd_grant,
+    wr_req,
+    wr_bank,
+    wr_accept,
+    tb_free,
+    tb_cand_valid,
+    tb_cand_ok,
+    tb_accept,
+    bank_rd_en,
+    bank_rd_row,
+    bank_wr_en,
+    bank_wr_row
+);
+  `include "dvr_defs.vh"
+
+  localparam integer FREE_W = $clog2(TB_DEPTH + 1);
+
+  input logic clk;
+  input logic rst_n;
+  input logic [NR-1:0] rd_req;
+  input logic [NR-1:0] rd_drop;
+  input logic [NR*BANK_W-1:0] rd_bank;
+  input logic [NR-1:0] rd_grant;
+  input logic [NW-1:0] wr_req;
+  input logic [NW*BANK_W-1:0] wr_bank;
+  input logic [NW-1:0] wr_accept;
+  input logic [FREE_W-1:0] tb_free;
+  input logic tb_cand_valid;
+  input logic tb_cand_ok;
+  input logic tb_accept;
+  input logic [BANKS-1:0] bank_rd_en;
+  input logic [BANKS*ROW_W-1:0] bank_rd_row;
+  input logic [BANKS-1:0] bank_wr_en;
+  input logic [BANKS*ROW_W-1:0] bank_wr_row;
+
+  // BANK ROWS
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [NR-1:0] rd_hit;  // ports granted a bank read of this bank
+    logic [NW-1:0] wr_hit;  // write ports accepted into this bank
+
+    for (genvar p = 0; p < NR; p++) begin : g_rd
+      assign rd_hit[p] = rd_grant[p] && rd_req[p] && (rd_bank[p*BANK_W+:BANK_W] == BANK_W'(b));
+    end
+    for (genvar p = 0; p < NW; p++) begin : g_wr
+      assign wr_hit[p] = wr_accept[p] && (wr_bank[p*BANK_W+:BANK_W] == BANK_W'(b));
+    end
+
+    a_rd_row_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_rd_en[b] |-> (32'(bank_rd_row[b*ROW_W+:ROW_W]) < ROWS));
+    a_wr_row_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_wr_en[b] |-> (32'(bank_wr_row[b*ROW_W+:ROW_W]) < ROWS));
+    a_rd_one_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_hit));
+    a_wr_one_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_hit));
+  end
+
+  // GRANTS AND ACCEPTS
+  a_rd_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_grant & ~(rd_req | rd_drop)) == '0);
+  a_rd_drop_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_drop & ~rd_grant) == '0);
+  a_wr_accept_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_accept & ~wr_req) == '0);
+  a_tb_accept_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_accept |-> tb_cand_valid && tb_cand_ok);
+  a_tb_free_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(tb_free) <= TB_DEPTH);
+
+endmodule
+
+bind dvr_lane dvr_lane_chk #(
+    .VLEN(VLEN),
+    .LANES(LANES),
+    .BANKS(BANKS),
+    .ELEN(ELEN),
+    .NR(NR),
+    .NW(NW),
+    .UNDO_DEPTH(UNDO_DEPTH),
+    .NREGS(NREGS)
+) u_chk (.*);

@@ -1,0 +1,12 @@
++incdir+rtl
+rtl/dvr_map.v
+rtl/dvr_body.v
+rtl/dvr_byteen.v
+rtl/dvr_hazard.v
+rtl/dvr_chain.v
+rtl/dvr_ram.v
+rtl/dvr_bank.v
+rtl/dvr_rdarb.v
+rtl/dvr_wrbuf.v
+rtl/dvr_lane.v
+rtl/dvr_top.v

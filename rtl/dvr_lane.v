@@ -1,0 +1,224 @@
+// One 64-bit lane slice of the register file: read arbiter, write buffer and banks.
+module dvr_lane #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    rd_req,
+    rd_drop,
+    rd_err_code,
+    rd_bank,
+    rd_row,
+    rd_age,
+    rd_grant,
+    resp_valid,
+    resp_data,
+    resp_err,
+    resp_err_code,
+    wr_req,
+    wr_tag,
+    wr_bank,
+    wr_row,
+    wr_age,
+    wr_be,
+    wr_data,
+    wr_accept,
+    ld_push,
+    ld_tag,
+    ld_group,
+    ld_last,
+    ld_bank,
+    ld_row,
+    ld_be,
+    ld_data,
+    tb_free,
+    tb_cand_valid,
+    tb_cand_tag,
+    tb_cand_group,
+    tb_cand_last,
+    head_tag,
+    tb_cand_ok,
+    tb_cand_age,
+    tb_accept,
+    tag_busy
+);
+  // Only part of the shared definitions is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dvr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LANE_BITS = 8 * LANE_BYTES;
+  localparam integer FREE_W = $clog2(TB_DEPTH + 1);
+
+  input wire clk;
+  input wire rst_n;
+
+  // READ PORTS
+  input wire [NR-1:0] rd_req;
+  input wire [NR-1:0] rd_drop;
+  input wire [NR*ERR_W-1:0] rd_err_code;
+  input wire [NR*BANK_W-1:0] rd_bank;
+  input wire [NR*ROW_W-1:0] rd_row;
+  input wire [NR*TAG_W-1:0] rd_age;
+  output wire [NR-1:0] rd_grant;
+  output wire [NR-1:0] resp_valid;
+  output wire [NR*LANE_BITS-1:0] resp_data;
+  output wire [NR-1:0] resp_err;
+  output wire [NR*ERR_W-1:0] resp_err_code;
+
+  // WRITE PORTS
+  input wire [NW-1:0] wr_req;
+  input wire [NW*TAG_W-1:0] wr_tag;
+  input wire [NW*BANK_W-1:0] wr_bank;
+  input wire [NW*ROW_W-1:0] wr_row;
+  input wire [NW*TAG_W-1:0] wr_age;
+  input wire [NW*LANE_BYTES-1:0] wr_be;
+  input wire [NW*LANE_BITS-1:0] wr_data;
+  output wire [NW-1:0] wr_accept;
+
+  // LOAD PORT AND TRANSFER BUFFER
+  input wire ld_push;
+  input wire [TAG_W-1:0] ld_tag;
+  input wire [GRP_W-1:0] ld_group;
+  input wire ld_last;
+  input wire [BANK_W-1:0] ld_bank;
+  input wire [ROW_W-1:0] ld_row;
+  input wire [LANE_BYTES-1:0] ld_be;
+  input wire [LANE_BITS-1:0] ld_data;
+  output wire [FREE_W-1:0] tb_free;
+  output wire tb_cand_valid;
+  output wire [TAG_W-1:0] tb_cand_tag;
+  output wire [GRP_W-1:0] tb_cand_group;
+  output wire tb_cand_last;
+  input wire [TAG_W-1:0] head_tag;
+  input wire tb_cand_ok;
+  input wire [TAG_W-1:0] tb_cand_age;
+  output wire tb_accept;
+  output wire [NSLOT-1:0] tag_busy;
+
+  // BANK BUSES
+  wire [BANKS-1:0] bank_rd_en;
+  wire [BANKS*ROW_W-1:0] bank_rd_row;
+  wire [BANKS*LANE_BITS-1:0] bank_rd_data;
+  wire [BANKS-1:0] bank_wr_en;
+  wire [BANKS*ROW_W-1:0] bank_wr_row;
+  wire [BANKS*LANE_BITS-1:0] bank_wr_data;
+  wire [BANKS*LANE_BYTES-1:0] bank_wr_be;
+  wire [BANKS*ROW_W-1:0] byp_row;
+  wire [BANKS*LANE_BITS-1:0] byp_data;
+  wire [BANKS*LANE_BYTES-1:0] byp_be;
+
+  // READ ARBITER
+  dvr_rdarb #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_rdarb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_req(rd_req),
+      .rd_drop(rd_drop),
+      .rd_err_code(rd_err_code),
+      .rd_bank(rd_bank),
+      .rd_row(rd_row),
+      .rd_age(rd_age),
+      .rd_grant(rd_grant),
+      .bank_rd_en(bank_rd_en),
+      .bank_rd_row(bank_rd_row),
+      .bank_rd_data(bank_rd_data),
+      .byp_row(byp_row),
+      .byp_data(byp_data),
+      .byp_be(byp_be),
+      .resp_valid(resp_valid),
+      .resp_data(resp_data),
+      .resp_err(resp_err),
+      .resp_err_code(resp_err_code)
+  );
+
+  // WRITE BUFFER
+  dvr_wrbuf #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_wrbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_req(wr_req),
+      .wr_tag(wr_tag),
+      .wr_bank(wr_bank),
+      .wr_row(wr_row),
+      .wr_age(wr_age),
+      .wr_be(wr_be),
+      .wr_data(wr_data),
+      .wr_accept(wr_accept),
+      .ld_push(ld_push),
+      .ld_tag(ld_tag),
+      .ld_group(ld_group),
+      .ld_last(ld_last),
+      .ld_bank(ld_bank),
+      .ld_row(ld_row),
+      .ld_be(ld_be),
+      .ld_data(ld_data),
+      .tb_free(tb_free),
+      .tb_cand_valid(tb_cand_valid),
+      .tb_cand_tag(tb_cand_tag),
+      .tb_cand_group(tb_cand_group),
+      .tb_cand_last(tb_cand_last),
+      .head_tag(head_tag),
+      .tb_cand_ok(tb_cand_ok),
+      .tb_cand_age(tb_cand_age),
+      .tb_accept(tb_accept),
+      .tag_busy(tag_busy),
+      .bank_wr_en(bank_wr_en),
+      .bank_wr_row(bank_wr_row),
+      .bank_wr_data(bank_wr_data),
+      .bank_wr_be(bank_wr_be),
+      .byp_row(byp_row),
+      .byp_data(byp_data),
+      .byp_be(byp_be)
+  );
+
+  // BANKS
+  genvar b;
+  generate
+    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      dvr_bank #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_bank (
+          .clk(clk),
+          .rd_en(bank_rd_en[b]),
+          .rd_row(bank_rd_row[b*ROW_W+:ROW_W]),
+          .rd_data(bank_rd_data[b*LANE_BITS+:LANE_BITS]),
+          .wr_en(bank_wr_en[b]),
+          .wr_row(bank_wr_row[b*ROW_W+:ROW_W]),
+          .wr_data(bank_wr_data[b*LANE_BITS+:LANE_BITS]),
+          .wr_be(bank_wr_be[b*LANE_BYTES+:LANE_BYTES])
+      );
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,485 @@
+// Vector register file top: scoreboard, lane slices and port assembly.
+module dvr_top #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    s_iss_valid,
+    s_iss_ready,
+    s_iss_tag,
+    s_iss_spec,
+    s_iss_vsew,
+    s_iss_vlmul,
+    s_iss_vill,
+    s_iss_vl,
+    s_iss_vstart,
+    s_iss_vm,
+    s_iss_src_en,
+    s_iss_src_reg,
+    s_iss_src_eew,
+    s_iss_src_xlane,
+    s_iss_src_elem0,
+    s_iss_vd_en,
+    s_iss_vd_reg,
+    s_iss_vd_eew,
+    s_iss_vd_elem0,
+    s_cmt_valid,
+    s_cmt_tag,
+    s_kill_valid,
+    s_kill_ready,
+    s_kill_tag,
+    s_kill_fault,
+    s_kill_index,
+    m_rb_valid,
+    m_rb_tag,
+    m_rb_fault,
+    m_rb_vstart,
+    s_rd_valid,
+    s_rd_ready,
+    s_rd_tag,
+    s_rd_opnd,
+    s_rd_group,
+    m_rd_valid,
+    m_rd_data,
+    m_rd_err,
+    m_rd_err_code,
+    s_wr_valid,
+    s_wr_ready,
+    s_wr_tag,
+    s_wr_group,
+    s_wr_data,
+    s_wr_elem_en,
+    s_wr_last,
+    s_ld_valid,
+    s_ld_ready,
+    s_ld_tag,
+    s_ld_group,
+    s_ld_data,
+    s_ld_elem_en,
+    s_ld_last,
+    m_ld_tag_ready,
+    s_xl_valid,
+    s_xl_ready,
+    s_xl_tag,
+    s_xl_opnd,
+    s_xl_index,
+    s_xl_last,
+    m_xl_valid,
+    m_xl_data,
+    m_xl_err,
+    m_xl_err_code,
+    m_err_valid,
+    m_err_code,
+    m_err_tag,
+    m_perf_rd_grant,
+    m_perf_rd_conflict,
+    m_perf_rd_hazard,
+    m_perf_iss_undo_stall,
+    m_perf_rollback,
+    m_perf_drain
+);
+  // Only part of the shared definitions is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dvr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LANE_BITS = 8 * LANE_BYTES;
+  localparam integer FREE_W = $clog2(TB_DEPTH + 1);
+  localparam integer ISS_SRCS = 3;  // vs1, vs2 and vs3 fields of the issue port
+  localparam integer CODE_W = 3;  // vsew, vlmul and EEW codes
+
+  input wire clk;
+  input wire rst_n;
+
+  // ISSUE
+  input wire s_iss_valid;
+  output wire s_iss_ready;
+  input wire [TAG_W-1:0] s_iss_tag;
+  input wire s_iss_spec;
+  input wire [CODE_W-1:0] s_iss_vsew;
+  input wire [CODE_W-1:0] s_iss_vlmul;
+  input wire s_iss_vill;
+  input wire [VL_W-1:0] s_iss_vl;
+  input wire [VL_W-1:0] s_iss_vstart;
+  input wire s_iss_vm;
+  input wire [ISS_SRCS-1:0] s_iss_src_en;
+  input wire [ISS_SRCS*REG_W-1:0] s_iss_src_reg;
+  input wire [ISS_SRCS*CODE_W-1:0] s_iss_src_eew;
+  input wire [ISS_SRCS-1:0] s_iss_src_xlane;
+  input wire [ISS_SRCS-1:0] s_iss_src_elem0;
+  input wire s_iss_vd_en;
+  input wire [REG_W-1:0] s_iss_vd_reg;
+  input wire [CODE_W-1:0] s_iss_vd_eew;
+  input wire s_iss_vd_elem0;
+
+  // COMMIT, KILL AND ROLLBACK
+  input wire s_cmt_valid;
+  input wire [TAG_W-1:0] s_cmt_tag;
+  input wire s_kill_valid;
+  output wire s_kill_ready;
+  input wire [TAG_W-1:0] s_kill_tag;
+  input wire s_kill_fault;
+  input wire [VL_W-1:0] s_kill_index;
+  output wire m_rb_valid;
+  output wire [TAG_W-1:0] m_rb_tag;
+  output wire m_rb_fault;
+  output wire [VL_W-1:0] m_rb_vstart;
+
+  // READ PORTS
+  input wire [NR-1:0] s_rd_valid;
+  output wire [NR-1:0] s_rd_ready;
+  input wire [NR*TAG_W-1:0] s_rd_tag;
+  input wire [NR*OPND_W-1:0] s_rd_opnd;
+  input wire [NR*GRP_W-1:0] s_rd_group;
+  output wire [NR-1:0] m_rd_valid;
+  output wire [NR*DLEN-1:0] m_rd_data;
+  output wire [NR-1:0] m_rd_err;
+  output wire [NR*ERR_W-1:0] m_rd_err_code;
+
+  // WRITE PORTS
+  input wire [NW-1:0] s_wr_valid;
+  output wire [NW-1:0] s_wr_ready;
+  input wire [NW*TAG_W-1:0] s_wr_tag;
+  input wire [NW*GRP_W-1:0] s_wr_group;
+  input wire [NW*DLEN-1:0] s_wr_data;
+  input wire [NW*DBYTES-1:0] s_wr_elem_en;
+  input wire [NW-1:0] s_wr_last;
+
+  // LOAD PORT
+  input wire s_ld_valid;
+  output wire s_ld_ready;
+  input wire [TAG_W-1:0] s_ld_tag;
+  input wire [GRP_W-1:0] s_ld_group;
+  input wire [DLEN-1:0] s_ld_data;
+  input wire [DBYTES-1:0] s_ld_elem_en;
+  input wire s_ld_last;
+  output wire [NSLOT-1:0] m_ld_tag_ready;
+
+  // CROSS-LANE PORT
+  // The cross-lane unit is not built yet, so its requests are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire s_xl_valid;
+  output wire s_xl_ready;
+  input wire [TAG_W-1:0] s_xl_tag;
+  input wire [OPND_W-1:0] s_xl_opnd;
+  input wire [VL_W-1:0] s_xl_index;
+  input wire s_xl_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire m_xl_valid;
+  output wire [DLEN-1:0] m_xl_data;
+  output wire m_xl_err;
+  output wire [ERR_W-1:0] m_xl_err_code;
+
+  // STATUS
+  output wire [NSRC-1:0] m_err_valid;
+  output wire [NSRC*ERR_W-1:0] m_err_code;
+  output wire [NSRC*TAG_W-1:0] m_err_tag;
+  output wire [NR-1:0] m_perf_rd_grant;
+  output wire [NR-1:0] m_perf_rd_conflict;
+  output wire [NR-1:0] m_perf_rd_hazard;
+  output wire m_perf_iss_undo_stall;
+  output wire m_perf_rollback;
+  output wire m_perf_drain;
+
+  // PARAMETER CHECKS
+  generate
+    if (((VLEN & (VLEN - 1)) != 0) || (VLEN < 128) || (VLEN > 8192)) begin : g_error_vlen
+      dvr_error_vlen_not_power_of_two_128_to_8192 u_error ();
+    end
+    if (VLEN < 64 * LANES) begin : g_error_vlen_lanes
+      dvr_error_vlen_below_64_x_lanes u_error ();
+    end
+    if (((LANES & (LANES - 1)) != 0) || (LANES < 1) || (LANES > 16)) begin : g_error_lanes
+      dvr_error_lanes_not_power_of_two_1_to_16 u_error ();
+    end
+    if (((BANKS & (BANKS - 1)) != 0) || (BANKS < 2) || (BANKS > 16)) begin : g_error_banks
+      dvr_error_banks_not_power_of_two_2_to_16 u_error ();
+    end
+    // WPR is zero when VLEN is below DLEN, so the rule is checked as BANKS x DLEN <= 32 x VLEN
+    if (BANKS * 64 * LANES > 32 * VLEN) begin : g_error_banks_wpr
+      dvr_error_banks_above_32_x_wpr u_error ();
+    end
+    if ((ELEN != 32) && (ELEN != 64)) begin : g_error_elen
+      dvr_error_elen_not_32_or_64 u_error ();
+    end
+    if ((NR < 3) || (NR > 8)) begin : g_error_nr
+      dvr_error_nr_not_3_to_8 u_error ();
+    end
+    if ((NW < 1) || (NW > 4)) begin : g_error_nw
+      dvr_error_nw_not_1_to_4 u_error ();
+    end
+    if (((UNDO_DEPTH & (UNDO_DEPTH - 1)) != 0) || (UNDO_DEPTH < 8) || (UNDO_DEPTH > 256))
+    begin : g_error_undo_depth
+      dvr_error_undo_depth_not_power_of_two_8_to_256 u_error ();
+    end
+    if ((NREGS != 32) && (NREGS != 4)) begin : g_error_nregs
+      dvr_error_nregs_not_32_or_4 u_error ();
+    end
+  endgenerate
+
+  // SCOREBOARD TO LANES
+  wire [NR-1:0] rd_req;
+  wire [NR-1:0] rd_drop;
+  wire [NR*ERR_W-1:0] rd_err_code;
+  wire [NR-1:0] rd_hazard;
+  wire [NR*BANK_W-1:0] rd_bank;
+  wire [NR*ROW_W-1:0] rd_row;
+  wire [NR*TAG_W-1:0] rd_age;
+  wire [NW-1:0] wr_req;
+  wire [NW-1:0] wr_drop;
+  wire [NW*BANK_W-1:0] wr_bank;
+  wire [NW*ROW_W-1:0] wr_row;
+  wire [NW*TAG_W-1:0] wr_age;
+  wire [NW*DBYTES-1:0] wr_be;
+  wire ld_push;
+  wire ld_drop;
+  wire [BANK_W-1:0] ld_bank;
+  wire [ROW_W-1:0] ld_row;
+  wire [DBYTES-1:0] ld_be;
+  wire [NSLOT-1:0] ld_tag_ready;
+  wire tb_cand_ok;
+  wire [TAG_W-1:0] tb_cand_age;
+  wire [TAG_W-1:0] head_tag;
+
+  // LANE 0 TO SCOREBOARD
+  wire [NR-1:0] rd_grant;
+  wire [NR-1:0] resp_valid;
+  wire [NR-1:0] resp_err;
+  wire [NR*ERR_W-1:0] resp_err_code;
+  wire [NW-1:0] wr_accept;
+  wire [FREE_W-1:0] tb_free;
+  wire tb_cand_valid;
+  wire [TAG_W-1:0] tb_cand_tag;
+  wire [GRP_W-1:0] tb_cand_group;
+  wire tb_cand_last;
+  wire tb_accept;
+  wire [NSLOT-1:0] tag_busy;
+
+  // PER-LANE DECISIONS
+  // Lanes 1 and up repeat lane 0's decisions, which only the bound checker reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LANES*NR-1:0] lane_rd_grant;
+  wire [LANES*NR-1:0] lane_resp_valid;
+  wire [LANES*NR-1:0] lane_resp_err;
+  wire [LANES*NR*ERR_W-1:0] lane_resp_err_code;
+  wire [LANES*NW-1:0] lane_wr_accept;
+  wire [LANES*FREE_W-1:0] lane_tb_free;
+  wire [LANES-1:0] lane_tb_cand_valid;
+  wire [LANES*TAG_W-1:0] lane_tb_cand_tag;
+  wire [LANES*GRP_W-1:0] lane_tb_cand_group;
+  wire [LANES-1:0] lane_tb_cand_last;
+  wire [LANES-1:0] lane_tb_accept;
+  wire [LANES*NSLOT-1:0] lane_tag_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_grant = lane_rd_grant[NR-1:0];
+  assign resp_valid = lane_resp_valid[NR-1:0];
+  assign resp_err = lane_resp_err[NR-1:0];
+  assign resp_err_code = lane_resp_err_code[NR*ERR_W-1:0];
+  assign wr_accept = lane_wr_accept[NW-1:0];
+  assign tb_free = lane_tb_free[FREE_W-1:0];
+  assign tb_cand_valid = lane_tb_cand_valid[0];
+  assign tb_cand_tag = lane_tb_cand_tag[TAG_W-1:0];
+  assign tb_cand_group = lane_tb_cand_group[GRP_W-1:0];
+  assign tb_cand_last = lane_tb_cand_last[0];
+  assign tb_accept = lane_tb_accept[0];
+  assign tag_busy = lane_tag_busy[NSLOT-1:0];
+
+  // SCOREBOARD
+  dvr_chain #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_chain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_iss_valid(s_iss_valid),
+      .s_iss_ready(s_iss_ready),
+      .s_iss_tag(s_iss_tag),
+      .s_iss_spec(s_iss_spec),
+      .s_iss_vsew(s_iss_vsew),
+      .s_iss_vlmul(s_iss_vlmul),
+      .s_iss_vill(s_iss_vill),
+      .s_iss_vl(s_iss_vl),
+      .s_iss_vstart(s_iss_vstart),
+      .s_iss_vm(s_iss_vm),
+      .s_iss_src_en(s_iss_src_en),
+      .s_iss_src_reg(s_iss_src_reg),
+      .s_iss_src_eew(s_iss_src_eew),
+      .s_iss_src_xlane(s_iss_src_xlane),
+      .s_iss_src_elem0(s_iss_src_elem0),
+      .s_iss_vd_en(s_iss_vd_en),
+      .s_iss_vd_reg(s_iss_vd_reg),
+      .s_iss_vd_eew(s_iss_vd_eew),
+      .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_cmt_valid(s_cmt_valid),
+      .s_cmt_tag(s_cmt_tag),
+      .s_kill_valid(s_kill_valid),
+      .s_kill_ready(s_kill_ready),
+      .s_kill_tag(s_kill_tag),
+      .s_kill_fault(s_kill_fault),
+      .s_kill_index(s_kill_index),
+      .m_rb_valid(m_rb_valid),
+      .m_rb_tag(m_rb_tag),
+      .m_rb_fault(m_rb_fault),
+      .m_rb_vstart(m_rb_vstart),
+      .rd_valid(s_rd_valid),
+      .rd_tag(s_rd_tag),
+      .rd_opnd(s_rd_opnd),
+      .rd_group(s_rd_group),
+      .rd_req(rd_req),
+      .rd_drop(rd_drop),
+      .rd_err_code(rd_err_code),
+      .rd_hazard(rd_hazard),
+      .rd_bank(rd_bank),
+      .rd_row(rd_row),
+      .rd_age(rd_age),
+      .rd_grant(rd_grant),
+      .wr_valid(s_wr_valid),
+      .wr_tag(s_wr_tag),
+      .wr_group(s_wr_group),
+      .wr_elem_en(s_wr_elem_en),
+      .wr_last(s_wr_last),
+      .wr_req(wr_req),
+      .wr_drop(wr_drop),
+      .wr_bank(wr_bank),
+      .wr_row(wr_row),
+      .wr_age(wr_age),
+      .wr_be(wr_be),
+      .wr_accept(wr_accept),
+      .ld_valid(s_ld_valid),
+      .ld_tag(s_ld_tag),
+      .ld_group(s_ld_group),
+      .ld_elem_en(s_ld_elem_en),
+      .ld_last(s_ld_last),
+      .ld_push(ld_push),
+      .ld_drop(ld_drop),
+      .ld_bank(ld_bank),
+      .ld_row(ld_row),
+      .ld_be(ld_be),
+      .ld_tag_ready(ld_tag_ready),
+      .tb_free(tb_free),
+      .tb_cand_valid(tb_cand_valid),
+      .tb_cand_tag(tb_cand_tag),
+      .tb_cand_group(tb_cand_group),
+      .tb_cand_last(tb_cand_last),
+      .tb_cand_ok(tb_cand_ok),
+      .tb_cand_age(tb_cand_age),
+      .tb_accept(tb_accept),
+      .tag_busy(tag_busy),
+      .head_tag(head_tag),
+      .err_valid(m_err_valid),
+      .err_code(m_err_code),
+      .err_tag(m_err_tag),
+      .perf_iss_undo_stall(m_perf_iss_undo_stall),
+      .perf_rollback(m_perf_rollback),
+      .perf_drain(m_perf_drain)
+  );
+
+  // LANES
+  genvar l;
+  genvar p;
+  generate
+    for (l = 0; l < LANES; l = l + 1) begin : g_lane
+      wire [NW*LANE_BYTES-1:0] lane_wr_be;
+      wire [ NW*LANE_BITS-1:0] lane_wr_data;
+      wire [ NR*LANE_BITS-1:0] lane_resp_data;
+
+      // Lane l owns bytes 8l to 8l + 7 of every group
+      for (p = 0; p < NW; p = p + 1) begin : g_wr
+        assign lane_wr_be[p*LANE_BYTES+:LANE_BYTES] = wr_be[p*DBYTES+l*LANE_BYTES+:LANE_BYTES];
+        assign lane_wr_data[p*LANE_BITS+:LANE_BITS] = s_wr_data[p*DLEN+l*LANE_BITS+:LANE_BITS];
+      end
+      for (p = 0; p < NR; p = p + 1) begin : g_rd
+        assign m_rd_data[p*DLEN+l*LANE_BITS+:LANE_BITS] = lane_resp_data[p*LANE_BITS+:LANE_BITS];
+      end
+
+      dvr_lane #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_lane (
+          .clk(clk),
+          .rst_n(rst_n),
+          .rd_req(rd_req),
+          .rd_drop(rd_drop),
+          .rd_err_code(rd_err_code),
+          .rd_bank(rd_bank),
+          .rd_row(rd_row),
+          .rd_age(rd_age),
+          .rd_grant(lane_rd_grant[l*NR+:NR]),
+          .resp_valid(lane_resp_valid[l*NR+:NR]),
+          .resp_data(lane_resp_data),
+          .resp_err(lane_resp_err[l*NR+:NR]),
+          .resp_err_code(lane_resp_err_code[l*NR*ERR_W+:NR*ERR_W]),
+          .wr_req(wr_req),
+          .wr_tag(s_wr_tag),
+          .wr_bank(wr_bank),
+          .wr_row(wr_row),
+          .wr_age(wr_age),
+          .wr_be(lane_wr_be),
+          .wr_data(lane_wr_data),
+          .wr_accept(lane_wr_accept[l*NW+:NW]),
+          .ld_push(ld_push),
+          .ld_tag(s_ld_tag),
+          .ld_group(s_ld_group),
+          .ld_last(s_ld_last),
+          .ld_bank(ld_bank),
+          .ld_row(ld_row),
+          .ld_be(ld_be[l*LANE_BYTES+:LANE_BYTES]),
+          .ld_data(s_ld_data[l*LANE_BITS+:LANE_BITS]),
+          .tb_free(lane_tb_free[l*FREE_W+:FREE_W]),
+          .tb_cand_valid(lane_tb_cand_valid[l]),
+          .tb_cand_tag(lane_tb_cand_tag[l*TAG_W+:TAG_W]),
+          .tb_cand_group(lane_tb_cand_group[l*GRP_W+:GRP_W]),
+          .tb_cand_last(lane_tb_cand_last[l]),
+          .head_tag(head_tag),
+          .tb_cand_ok(tb_cand_ok),
+          .tb_cand_age(tb_cand_age),
+          .tb_accept(lane_tb_accept[l]),
+          .tag_busy(lane_tag_busy[l*NSLOT+:NSLOT])
+      );
+    end
+  endgenerate
+
+  // PORT READIES
+  assign s_rd_ready = rd_grant;
+  assign s_wr_ready = wr_accept | wr_drop;
+  assign s_ld_ready = ld_push | ld_drop;
+
+  // RESPONSES
+  assign m_rd_valid = resp_valid;
+  assign m_rd_err = resp_err;
+  assign m_rd_err_code = resp_err_code;
+  assign m_ld_tag_ready = ld_tag_ready;
+
+  // PERFORMANCE EVENTS
+  assign m_perf_rd_grant = rd_req & rd_grant;
+  assign m_perf_rd_conflict = rd_req & ~rd_grant;
+  assign m_perf_rd_hazard = rd_hazard;
+
+  // CROSS-LANE PORT
+  assign s_xl_ready = 1'b0;
+  assign m_xl_valid = 1'b0;
+  assign m_xl_data = {DLEN{1'b0}};
+  assign m_xl_err = 1'b0;
+  assign m_xl_err_code = ERR_NONE;
+
+endmodule

@@ -1,0 +1,60 @@
+BUILD ?= build
+NPROC := $(shell nproc)
+LINT_LISTS := build_large build_small edge_lane1 edge_wide edge_elen32
+LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilator.result \
+                  $(BUILD)/logs/lint/$(list).slang.result)
+
+export BUILD
+
+.PHONY: all lint test elab mutants mutants-draw ci clean FORCE
+
+all: ci
+
+# $(call check,NAME,COMMAND[,WARNING]) runs COMMAND into the log beside the result file and
+# writes PASS or FAIL there, so that every check runs and the summary counts what ran.
+define check
+@mkdir -p $(@D); \
+if $(2) > $(@:.result=.log) 2>&1 $(if $(3),&& ! grep -q '$(3)' $(@:.result=.log)); then \
+  echo "PASS $(1)"; else echo "FAIL $(1) (log $(@:.result=.log))"; fi | tee $@
+endef
+
+# $(call summary,RESULT_FILES) counts a missing result as a failure.
+define summary
+@passed=$$(cat $(1) 2>/dev/null | grep -c '^PASS'); failed=$$(($(words $(1)) - passed)); \
+echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+endef
+
+include tools/tools.mk
+
+# LINT
+lint:
+	@rm -f $(LINT_RESULTS)
+	@$(MAKE) --no-print-directory -j$(NPROC) $(LINT_RESULTS)
+	$(call summary,$(LINT_RESULTS))
+
+$(BUILD)/logs/lint/%.verilator.result: FORCE
+	$(call check,lint/$*/verilator,verilator --lint-only -Wall -f rtl/$*.f --top-module dvr_top,%Warning)
+
+$(BUILD)/logs/lint/%.slang.result: FORCE
+	$(call check,lint/$*/slang,slang -Werror -f rtl/$*.f --top dvr_top,warning:)
+
+# SIMULATION
+test:
+	python3 dv/run_tests.py $(ONLY)
+
+mutants:
+	python3 dv/mutants/run.py
+
+mutants-draw:
+	python3 dv/mutants/draw.py
+
+# CI
+ci:
+	@for target in lint test elab mutants; do \
+	  echo "== make $$target"; $(MAKE) --no-print-directory $$target || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

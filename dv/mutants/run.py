@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+import argparse
+import re
+import shutil
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent))
+sys.path.insert(0, str(HERE))
+
+import run_tests as rt  # noqa: E402
+from draw import read_table  # noqa: E402
+
+RTL_PATH = re.compile(r"(?:(?<=-I)|(?<![\w./-]))rtl(?=[/+\s]|$)")
+MAX_WAIVED = 2
+
+
+def normal(text):
+    return " ".join(text.split())
+
+
+def rewrite_list(source, target, rtl):
+    """Copies a file list with every rtl path pointed at the mutant's copy."""
+    target.write_text(RTL_PATH.sub(str(rtl), Path(source).read_text()))
+
+
+def test_setup(test, root, rtl):
+    """Returns the file lists, -G arguments and run arguments of a test run id against rtl."""
+    configs = rt.read_configs()
+    words = test.split("/")
+    if words[0] == "unit" and len(words) == 3:
+        unit, config = words[1:]
+        files = root / "files.f"
+        rewrite_list(Path("dv/unit") / unit / "files.f", files, rtl)
+        return [files], configs[config], rt.UNIT_PLUSARGS
+    if words[0] == "tb" and len(words) == 4:
+        test_name, config, seed = words[1:]
+        files = root / "tb_files.f"
+        rewrite_list("dv/tb/files.f", files, rtl)
+        build_list = rtl / Path(rt.build_list(config)).relative_to("rtl")
+        return [build_list, files], [], rt.tb_plusargs(test_name, seed)
+    raise ValueError(f"unknown test run id {test}")
+
+
+def locate(lines, number, old):
+    """Index of the line holding old, the recorded one first, else the nearest identical line."""
+    if 0 < number <= len(lines) and normal(lines[number - 1]) == normal(old):
+        return number - 1
+    hits = [i for i, text in enumerate(lines) if normal(text) == normal(old)]
+    return min(hits, key=lambda i: abs(i + 1 - number)) if hits else None
+
+
+def build_and_run(root, rtl_source, test, build_jobs, mutate=None):
+    """Copies rtl, applies mutate to the copy, compiles the test and runs it; returns (state, detail)."""
+    if root.exists():
+        shutil.rmtree(root)
+    rtl = root / "rtl"
+    shutil.copytree(rtl_source, rtl)
+    log = root / "run.log"
+    if mutate:
+        state = mutate(rtl)
+        if state:
+            return state
+    for file_list in rtl.glob("*.f"):
+        rewrite_list(file_list, file_list, rtl)
+    try:
+        file_lists, extra, plusargs = test_setup(test, root, rtl)
+    except (OSError, KeyError, ValueError) as error:
+        return "NOT-BUILT", f"test setup: {error}"
+    code, _ = rt.execute(rt.verilator_command(file_lists, extra, root / "obj", build_jobs),
+                         log, rt.COMPILE_TIMEOUT)
+    if code != 0:
+        return "NOT-BUILT", f"compile {'time-out' if code in (124, 137) else 'error'}, log {log}"
+    code, output = rt.execute([str(root / "obj" / "Vtb")] + plusargs, log, rt.RUN_TIMEOUT)
+    passed, detail = rt.judge(code, output)
+    # Each build takes about 150 MB, so only the mutated copy and the log are kept.
+    shutil.rmtree(root / "obj", ignore_errors=True)
+    # A wall-clock time-out is no kill; only the testbench's own cycle watchdog is.
+    if code in (124, 137):
+        return "TIME-OUT", f"wall-clock time-out, log {log}"
+    return ("PASS", "") if passed else ("FAIL", f"{detail}, log {log}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
+    args = parser.parse_args()
+    if not args.table.is_file():
+        print(f"FAIL missing {args.table}")
+        print("0 passed, 1 failed")
+        return 1
+    rows = read_table(args.table)
+    base = rt.BUILD / "mutants"
+    tests = sorted({row["test"] for row in rows})
+    build_jobs = max(1, rt.JOBS // max(1, len(rows) + len(tests)))
+
+    def baseline(test):
+        return test, build_and_run(base / "base" / test.replace("/", "_"), "rtl", test, build_jobs)
+
+    def mutant(row):
+        def apply(rtl):
+            path = rtl / Path(row["file"]).relative_to("rtl")
+            if not path.is_file():
+                return "LINE-GONE", f"{row['file']} is gone"
+            lines = path.read_text().split("\n")
+            index = locate(lines, int(row["line"]), row["old"])
+            if index is None:
+                return "LINE-GONE", f"{row['file']}:{row['line']} no longer holds the old text"
+            indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+            lines[index] = indent + row["new"]
+            path.write_text("\n".join(lines))
+            row["at"] = index + 1
+            return None
+
+        return row, build_and_run(base / row["id"], "rtl", row["test"], build_jobs, apply)
+
+    with ThreadPoolExecutor(rt.JOBS) as pool:
+        base_results = pool.map(baseline, tests)
+        row_results = list(pool.map(mutant, rows))
+        base_results = dict(base_results)
+
+    killed = failed = waived = 0
+    for test, (state, detail) in base_results.items():
+        if state != "PASS":
+            print(f"BASELINE-FAIL {test} ({state.lower()}: {detail})")
+    for row, (state, detail) in row_results:
+        where = f"{row['id']} {row['file']}:{row.get('at', row['line'])} {row['class']} {row['test']}"
+        waiver = row["status"].startswith("waived:") and row["status"][7:].strip()
+        if state == "FAIL" and base_results[row["test"]][0] == "PASS":
+            killed += 1
+            print(f"KILLED {where} ({detail.split(',')[0]})")
+        elif state == "FAIL":
+            failed += 1
+            print(f"NO-BASELINE {where} (the test fails without the mutant)")
+        elif state == "PASS" and waiver:
+            waived += 1
+            print(f"WAIVED {where} ({waiver})")
+        elif state == "PASS":
+            failed += 1
+            print(f"SURVIVED {where}: {row['old']} -> {row['new']}")
+        else:
+            failed += 1
+            print(f"{state} {where} ({detail})")
+
+    waivers = sum(1 for row in rows if row["status"].startswith("waived:"))
+    if waivers > MAX_WAIVED:
+        failed += 1
+        print(f"FAIL {waivers} waived rows, at most {MAX_WAIVED} are allowed")
+    print(f"{len(rows)} rows, {waived} waived survivors")
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed or not rows else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -41,6 +41,9 @@ dvr_chain   1                         issue checks, eight slots, hazards, age,
                                       write byte enables, commit, retire, errors
 dvr_body    5 in dvr_chain            one operand's EMUL, checks and body range
 dvr_map     in dvr_chain              (register, group) to (word, bank, row)
+dvr_hazard  NR + NW + 1 in dvr_chain  one word against every older slot: open
+                                      destination groups and readers ahead
+dvr_byteen  NW + 1 in dvr_chain       byte enables of one destination group
 dvr_lane    LANES                     structural slice
 dvr_rdarb   1 per lane                read arbitration, bank read, bypass merge,
                                       port alignment

@@ -504,6 +504,12 @@ Requests that meet
 - Two reads of one bank in one cycle: one is granted, first a request that
   has waited NR cycles (longest wait first), then the oldest instruction,
   then the lower port number.
+- Two read requests of one operand in one cycle: both are granted and the
+  same group is returned twice, but the pointer moves once. A requester reads
+  an operand through one port at a time.
+- A read request waiting on a hazard holds its port. A requester must not
+  fill every port it owns with such requests while an older instruction's read
+  waits for one of them, or the reads deadlock.
 - An issue and a commit in one cycle: independent. A commit cannot name the
   tag being issued.
 - A retire and an issue of the same tag: the issue waits one cycle.

@@ -6,7 +6,7 @@ LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilato
 
 export BUILD
 
-.PHONY: all lint test elab mutants mutants-draw ci clean FORCE
+.PHONY: all lint test isa model elab mutants mutants-draw ci clean FORCE
 
 all: ci
 
@@ -40,7 +40,14 @@ $(BUILD)/logs/lint/%.slang.result: FORCE
 
 # SIMULATION
 test:
-	python3 dv/run_tests.py $(ONLY)
+	@status=0; python3 dv/run_tests.py $(ONLY) || status=1; \
+	if [ -z "$(ONLY)" ]; then bash dv/isa/run.sh || status=1; fi; exit $$status
+
+isa:
+	bash dv/isa/run.sh
+
+model:
+	sh dv/murphi/run.sh --counterexamples
 
 mutants:
 	python3 dv/mutants/run.py

@@ -192,19 +192,19 @@ m_rb_vstart            out       VL_W       i for a fault, 0 for a kill
 Read ports (NR of them)
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-=====================  ========  =========  ================================
-port                   dir       width      meaning
-=====================  ========  =========  ================================
-s_rd_valid             in        NR         read request
-s_rd_ready             out       NR         grant
-s_rd_tag               in        NR x 3     tag of the reading instruction
-s_rd_opnd              in        NR x 2     operand code
-s_rd_group             in        NR x GRP_W group index J of the operand
-m_rd_valid             out       NR         response, 3 cycles after grant
-m_rd_data              out       NR x DLEN  group data
-m_rd_err               out       NR         the request was refused
-m_rd_err_code          out       NR x 4     error code when refused
-=====================  ========  =========  ================================
+=====================  ========  ===========  ================================
+port                   dir       width        meaning
+=====================  ========  ===========  ================================
+s_rd_valid             in        NR           read request
+s_rd_ready             out       NR           grant
+s_rd_tag               in        NR x 3       tag of the reading instruction
+s_rd_opnd              in        NR x 2       operand code
+s_rd_group             in        NR x GRP_W   group index J of the operand
+m_rd_valid             out       NR           response, 3 cycles after grant
+m_rd_data              out       NR x DLEN    group data
+m_rd_err               out       NR           the request was refused
+m_rd_err_code          out       NR x 4       error code when refused
+=====================  ========  ===========  ================================
 
 A read port's ready is its grant and depends on the request. A request must
 be held, unchanged, until it is granted. The response comes exactly three
@@ -466,26 +466,26 @@ A refused request is dropped and reported: a read or cross-lane request by
 its response, every other request on its error source one cycle after the
 handshake. A refused request is taken at once (its ready is high).
 
-============================================  ==========  ==================
-case                                          code        port
-============================================  ==========  ==================
-tag not in flight                             ERR_NOTAG   read, write, load,
-                                                          cross-lane
-operand not declared, or declared cross-lane  ERR_OPERAND read
-operand not declared, or not cross-lane       ERR_OPERAND cross-lane
-no destination declared                       ERR_OPERAND write, load
-group outside the body, or operand read to    ERR_RANGE   read
-its end
-group outside the destination body            ERR_RANGE   write, load
-element index past the register group         ERR_RANGE   cross-lane
-group not the operand's next group            ERR_ORDER   read
-request after the one with last               ERR_ORDER   cross-lane
-write to a closed group                       ERR_CLOSED  write, load
-tag not in flight or committed                ERR_KILL    kill
-fault of a tag not the oldest uncommitted     ERR_KILL    kill
-commit of a tag not the oldest uncommitted    ERR_COMMIT  commit
-commit and kill of one tag in one cycle       ERR_COMMIT  commit
-============================================  ==========  ==================
+=============================================  ===========  ==============
+case                                           code         port
+=============================================  ===========  ==============
+tag not in flight                              ERR_NOTAG    read, write,
+                                                            load,
+                                                            cross-lane
+operand not declared, or declared cross-lane   ERR_OPERAND  read
+operand not declared, or not cross-lane        ERR_OPERAND  cross-lane
+no destination declared                        ERR_OPERAND  write, load
+group outside the body, or operand at its end  ERR_RANGE    read
+group outside the destination body             ERR_RANGE    write, load
+element index past the register group          ERR_RANGE    cross-lane
+group not the operand's next group             ERR_ORDER    read
+request after the one with last                ERR_ORDER    cross-lane
+write to a closed group                        ERR_CLOSED   write, load
+tag not in flight or committed                 ERR_KILL     kill
+fault of a tag not the oldest uncommitted      ERR_KILL     kill
+commit of a tag not the oldest uncommitted     ERR_COMMIT   commit
+commit and kill of one tag in one cycle        ERR_COMMIT   commit
+=============================================  ===========  ==============
 
 When one request breaks several rules, the first row of this table that
 applies gives the code.

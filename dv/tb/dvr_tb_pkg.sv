@@ -1,0 +1,1904 @@
+package dvr_tb_pkg;
+
+  `include "dvr_model_dpi.svh"
+
+  typedef bit [MODEL_DLEN-1:0] data_t;
+  typedef bit [MODEL_DBYTES-1:0] mask_t;
+
+  // CONFIGURATION
+  int cfg_vlen;
+  int cfg_lanes;
+  int cfg_banks;
+  int cfg_elen;
+  int cfg_nr;
+  int cfg_nw;
+  int cfg_undo;
+  int cfg_nregs;
+  int cfg_dlen;
+  int cfg_dbytes;
+  int cfg_wpr;
+  int cfg_ngrp;
+  string cfg_name = "small";
+
+  // CYCLE AND FAILURES
+  int now;
+  int fail_count;
+  int fail_limit = 12;
+
+  function automatic void fail(string msg);
+    fail_count++;
+    $display("FAIL %s cycle %0d: %s", cfg_name, now, msg);
+  endfunction
+
+  // INSTRUCTION KINDS
+  localparam int K_ALU = 0;
+  localparam int K_FMA = 1;
+  localparam int K_MASK = 2;
+  localparam int K_WIDEN = 3;
+  localparam int K_NARROW = 4;
+  localparam int K_RED = 5;
+  localparam int K_MVXS = 6;
+  localparam int K_MVSX = 7;
+  localparam int K_LOAD = 8;
+  localparam int K_STORE = 9;
+  localparam int K_READ = 10;
+
+  // ERROR SOURCES
+  localparam int SRC_ISSUE = 0;
+  localparam int SRC_COMMIT = 1;
+  localparam int SRC_KILL = 2;
+  localparam int SRC_LOAD = 3;
+  localparam int SRC_WRITE = 4;
+
+  // RANDOM NUMBERS
+  // A private xorshift generator keeps every run reproducible from +seed
+  // alone, whatever the simulator does with its own seeds.
+  longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[63:32];
+  endfunction
+
+  function automatic void rng_seed(int unsigned seed);
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(seed) * 64'hBF58_476D_1CE4_E5B9);
+    if (rng_state == 0) rng_state = 1;
+    repeat (8) void'(rnd32());
+  endfunction
+
+  function automatic int rnd_range(int lo, int hi);
+    if (hi <= lo) return lo;
+    return lo + int'(rnd32() % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(int pct);
+    return rnd_range(0, 99) < pct;
+  endfunction
+
+  function automatic data_t rand_data();
+    data_t d;
+    for (int i = 0; i < MODEL_DLEN / 32; i++) d[i*32+:32] = rnd32();
+    return d;
+  endfunction
+
+  function automatic data_t data_mask();
+    data_t d;
+    d = '0;
+    for (int i = 0; i < cfg_dlen; i++) d[i] = 1'b1;
+    return d;
+  endfunction
+
+  function automatic mask_t all_en();
+    mask_t m;
+    m = '0;
+    for (int i = 0; i < cfg_dbytes; i++) m[i] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic mask_t rand_en();
+    mask_t m;
+    for (int i = 0; i < MODEL_DBYTES / 32; i++) m[i*32+:32] = rnd32();
+    return m & all_en();
+  endfunction
+
+  // CODES
+  function automatic int eew_bits(int code);
+    return (code == 4) ? 1 : (8 << code);
+  endfunction
+
+  function automatic int lmul_code(int lmul_log2);
+    return (lmul_log2 >= 0) ? lmul_log2 : 8 + lmul_log2;
+  endfunction
+
+  // Largest vl for SEW code and LMUL given as a power of two.
+  function automatic int vlmax_of(int sew, int lmul_log2);
+    int v;
+    v = cfg_vlen / (8 << sew);
+    if (lmul_log2 >= 0) return v << lmul_log2;
+    return v >> (-lmul_log2);
+  endfunction
+
+  typedef class seq_c;
+  typedef class port_c;
+  typedef class core_c;
+
+  // INSTRUCTION
+  class instr_c;
+    int kind;
+    int seq = -1;
+    int tag = -1;
+    int tag_override = -1;
+    int spec = -1;
+    int spec_eff;
+    bit force_present;
+    int vsew;
+    int vlmul;
+    int vill;
+    int vl;
+    int vstart;
+    int vm = 1;
+    int src_en[3];
+    int src_reg[3];
+    int src_eew[3];
+    int src_xlane[3];
+    int src_elem0[3];
+    int vd_en;
+    int vd_reg;
+    int vd_eew;
+    int vd_elem0;
+    bit manual;
+    int intent = -1;
+    int exp_err;
+    int issue_cycle;
+    int commit_at;
+    bit committed;
+    bit finished;
+    bit killed;
+    bit faulting;
+
+    // bodies of vs1, vs2, vs3, mask and the destination
+    int lo[4];
+    int hi[4];
+    int dlo;
+    int dhi;
+    int nb;
+    int beat_left[];
+    data_t beat_acc[];
+    int next_beat;
+    int next_dest;
+    int reads_left;
+    int writes_left;
+    data_t salt;
+
+    // execution controls
+    int lat_min = 1;
+    int lat_max = 3;
+    int en_full_pct = 70;
+    int split_pct = 10;
+    int ld_lat_min = 20;
+    int ld_lat_max = 60;
+    int ld_group_lat[int];
+    int split_gap = 3;
+    seq_c owner;
+    int closed[int];
+    int granted[int];
+
+    function string text();
+      return $sformatf(
+          "kind %0d tag %0d seq %0d sew %0d lmul %0d vl %0d vstart %0d vm %0d src_en %0d%0d%0d regs %0d/%0d/%0d eew %0d/%0d/%0d elem0 %0d%0d%0d vd_en %0d reg %0d eew %0d elem0 %0d",
+          kind,
+          tag,
+          seq,
+          vsew,
+          vlmul,
+          vl,
+          vstart,
+          vm,
+          src_en[0],
+          src_en[1],
+          src_en[2],
+          src_reg[0],
+          src_reg[1],
+          src_reg[2],
+          src_eew[0],
+          src_eew[1],
+          src_eew[2],
+          src_elem0[0],
+          src_elem0[1],
+          src_elem0[2],
+          vd_en,
+          vd_reg,
+          vd_eew,
+          vd_elem0
+      );
+    endfunction
+
+    function bit declared(int opnd);
+      if (opnd == 3) return vm == 0;
+      return src_en[opnd] != 0 && src_xlane[opnd] == 0;
+    endfunction
+
+    function void bodies();
+      int e;
+      nb = 0;
+      for (int o = 0; o < 4; o++) begin
+        lo[o] = 0;
+        hi[o] = -1;
+        if (!declared(o)) continue;
+        if (o < 3 && src_elem0[o] != 0) begin
+          hi[o] = 0;
+        end else if (vstart < vl) begin
+          e = (o == 3) ? 1 : eew_bits(src_eew[o]);
+          lo[o] = vstart * e / cfg_dlen;
+          hi[o] = (vl * e + cfg_dlen - 1) / cfg_dlen - 1;
+        end
+        if (hi[o] - lo[o] + 1 > nb) nb = hi[o] - lo[o] + 1;
+      end
+      dlo = 0;
+      dhi = -1;
+      if (vd_en != 0) begin
+        if (vd_elem0 != 0) begin
+          if (vstart < vl) dhi = 0;
+        end else if (vstart < vl) begin
+          e   = eew_bits(vd_eew);
+          dlo = vstart * e / cfg_dlen;
+          dhi = (vl * e + cfg_dlen - 1) / cfg_dlen - 1;
+        end
+      end
+      if (dhi - dlo + 1 > nb) nb = dhi - dlo + 1;
+    endfunction
+
+    // register word (row and bank address) of group J of an operand
+    function int src_word(int opnd, int group);
+      return ((opnd == 3) ? 0 : src_reg[opnd]) * cfg_wpr + group;
+    endfunction
+
+    function int dst_word(int group);
+      return vd_reg * cfg_wpr + group;
+    endfunction
+
+    function bit checked();
+      return exp_err == 0 && !manual && !killed && (kind == K_LOAD || owner != null);
+    endfunction
+
+    function void check_finish();
+      if (reads_left == 0 && writes_left == 0 && next_beat >= nb) finished = 1;
+    endfunction
+
+    function void read_done(int beat, data_t data);
+      beat_acc[beat] ^= data;
+      beat_left[beat]--;
+      reads_left--;
+      emit();
+      check_finish();
+    endfunction
+
+    function void write_done();
+      writes_left--;
+      check_finish();
+    endfunction
+
+    // Destination groups go out once every read of their beat and of the
+    // beats before it has returned, so a group is never written before the
+    // same instruction has read it as vs3.
+    function void emit();
+      int len;
+      int wbeat;
+      len = dhi - dlo + 1;
+      while (next_beat < nb && beat_left[next_beat] == 0) begin
+        while (next_dest < len) begin
+          wbeat = ((next_dest + 1) * nb + len - 1) / len - 1;
+          if (wbeat != next_beat) break;
+          owner.send_write(this, dlo + next_dest, beat_acc[next_beat] ^ salt);
+          next_dest++;
+        end
+        next_beat++;
+      end
+    endfunction
+
+    function mask_t pick_en();
+      mask_t en;
+      if (vd_elem0 != 0) begin
+        en = '0;
+        en[0] = chance(90);
+        return en;
+      end
+      if (en_full_pct >= 100) return all_en();
+      if (chance(3)) return '0;
+      if (chance(en_full_pct)) return all_en();
+      return rand_en();
+    endfunction
+  endclass
+
+  // ORDERING CHECKS
+  // Independent of the model: a read may be granted only after every older
+  // writer of its group has handed over the closing write, and a write-port
+  // write only after older writers closed the group and older readers read
+  // it. Load returns are accepted later than their handshake, so only the
+  // handshake order is checked for them.
+  function automatic void raw_check(core_c core, instr_c ins, int opnd, int group);
+    int w;
+    instr_c x;
+    w = ins.src_word(opnd, group);
+    foreach (core.inflight[i]) begin
+      x = core.inflight[i];
+      if (x.seq >= ins.seq || !x.checked()) continue;
+      for (int j = x.dlo; j <= x.dhi; j++)
+      if (x.dst_word(j) == w && !x.closed.exists(j))
+        fail($sformatf(
+             "RAW: tag %0d opnd %0d group %0d granted before older tag %0d closed its group %0d",
+             ins.tag,
+             opnd,
+             group,
+             x.tag,
+             j
+             ));
+    end
+  endfunction
+
+  // A read is eligible in the cycle after every older writer of its group
+  // handed over the closing write. Load returns are taken by the transfer
+  // buffer before they count, so a read behind a load is never timed.
+  // Returns 1 when eligible, 0 when held by a write-port writer and 2 when
+  // held by a load.
+  function automatic int read_eligible(core_c core, instr_c ins, int opnd, int group);
+    int w;
+    instr_c x;
+    w = ins.src_word(opnd, group);
+    foreach (core.inflight[i]) begin
+      x = core.inflight[i];
+      if (x.seq >= ins.seq || !x.checked()) continue;
+      for (int j = x.dlo; j <= x.dhi; j++) begin
+        if (x.dst_word(j) != w) continue;
+        if (x.kind == K_LOAD) return 2;
+        if (!x.closed.exists(j)) return 0;
+      end
+    end
+    foreach (core.buffered[i]) begin
+      x = core.buffered[i];
+      for (int j = x.dlo; j <= x.dhi; j++) if (x.dst_word(j) == w) return 2;
+    end
+    return 1;
+  endfunction
+
+  function automatic void dump_older(core_c core, instr_c ins);
+    instr_c x;
+    $display("  reader: %s issued at %0d", ins.text(), ins.issue_cycle);
+    foreach (core.inflight[i]) begin
+      x = core.inflight[i];
+      if (x.seq >= ins.seq) continue;
+      $display(
+          "  older: %s issued at %0d committed %0d finished %0d dest groups %0d..%0d closed %p",
+          x.text(), x.issue_cycle, x.committed, x.finished, x.dlo, x.dhi, x.closed);
+    end
+  endfunction
+
+  function automatic void waw_war_check(core_c core, instr_c ins, int group);
+    int w;
+    instr_c x;
+    w = ins.dst_word(group);
+    foreach (core.inflight[i]) begin
+      x = core.inflight[i];
+      if (x.seq >= ins.seq || !x.checked()) continue;
+      for (int j = x.dlo; j <= x.dhi; j++)
+      if (x.dst_word(j) == w && !x.closed.exists(j))
+        fail($sformatf(
+             "WAW: write of tag %0d group %0d taken before older tag %0d closed its group %0d",
+             ins.tag,
+             group,
+             x.tag,
+             j
+             ));
+      for (int o = 0; o < 4; o++)
+      for (int j = x.lo[o]; j <= x.hi[o]; j++)
+      if (x.src_word(o, j) == w && !x.granted.exists(o * 65536 + j))
+        fail($sformatf(
+             "WAR: write of tag %0d group %0d taken before older tag %0d read opnd %0d group %0d",
+             ins.tag,
+             group,
+             x.tag,
+             o,
+             j
+             ));
+    end
+  endfunction
+
+  // READ REQUEST AND EXPECTED RESPONSE
+  class rd_req_c;
+    instr_c ins;
+    int held;
+    int eligible_wait;
+    int hazard_pulses;
+    int conflict_pulses;
+    bit write_blocked;
+    bit load_blocked;
+    int eligible_at = -1;
+    int tag;
+    int opnd;
+    int group;
+    int beat;
+    bit raw;
+    int intent = -1;
+  endclass
+
+  class rd_exp_c;
+    int due;
+    int err;
+    data_t data;
+    mask_t known;
+    rd_req_c req;
+    bit ignore;
+  endclass
+
+  // WRITE OR LOAD RETURN
+  class wr_item_c;
+    instr_c ins;
+    int tag;
+    int group;
+    data_t data;
+    mask_t en;
+    bit last;
+    bit raw;
+    int avail;
+    int intent = -1;
+    int first_offer = -1;
+    wr_item_c next;
+  endclass
+
+  // ERROR REPORTS
+  class err_exp_c;
+    int src;
+    int due;
+    int code;
+    int tag;
+  endclass
+
+  class err_chk_c;
+    int nsrc;
+    err_exp_c q[$];
+
+    function void expect_err(int src, int code, int tag);
+      err_exp_c e;
+      if (code <= 0) return;
+      e = new;
+      e.src = src;
+      e.due = now + 1;
+      e.code = code;
+      e.tag = tag;
+      q.push_back(e);
+    endfunction
+
+    function void check(bit [7:0] valid, int code[8], int tag[8]);
+      int idx;
+      for (int s = 0; s < nsrc; s++) begin
+        idx = -1;
+        foreach (q[i]) if (q[i].src == s && q[i].due == now) idx = i;
+        if (idx >= 0) begin
+          if (!valid[s] || code[s] != q[idx].code || tag[s] != q[idx].tag)
+            fail($sformatf(
+                 "error source %0d: expected code %0d tag %0d, seen valid %0d code %0d tag %0d",
+                 s,
+                 q[idx].code,
+                 q[idx].tag,
+                 valid[s],
+                 code[s],
+                 tag[s]
+                 ));
+          q.delete(idx);
+        end else if (valid[s]) begin
+          fail($sformatf("error source %0d: unexpected code %0d tag %0d", s, code[s], tag[s]));
+        end
+      end
+      for (int i = q.size() - 1; i >= 0; i--) if (q[i].due < now) q.delete(i);
+    endfunction
+  endclass
+
+  // READ PORT
+  class rd_port_c;
+    int id;
+    core_c core;
+    rd_req_c q[$];
+    rd_req_c cur;
+    rd_exp_c pend[$];
+    int idle_pct = 10;
+    bit fast;
+    bit d_valid;
+    int d_tag;
+    int d_opnd;
+    int d_group;
+    longint st_req;
+    longint st_grant;
+    longint st_grant_ok;
+    longint st_conf;
+    longint st_haz;
+    longint st_pgrant;
+    bit win;
+    longint win_req;
+    longint win_grant;
+    longint known_bytes;
+    longint checked_reads;
+    longint dep_reads;
+    longint dep_first;
+    longint dep_delay;
+
+    function void push(instr_c ins, int opnd, int group, int beat);
+      rd_req_c r;
+      r = new;
+      r.ins = ins;
+      r.tag = ins.tag;
+      r.opnd = opnd;
+      r.group = group;
+      r.beat = beat;
+      q.push_back(r);
+    endfunction
+
+    function void push_raw(int tag, int opnd, int group, int intent, bit front = 0);
+      rd_req_c r;
+      r = new;
+      r.raw = 1;
+      r.tag = tag;
+      r.opnd = opnd;
+      r.group = group;
+      r.intent = intent;
+      if (front) q.push_front(r);
+      else q.push_back(r);
+    endfunction
+
+    function void grant(bit ready);
+      rd_exp_c e;
+      int eligible;
+      if (!d_valid) return;
+      st_req++;
+      if (win) win_req++;
+      cur.held++;
+      eligible = 1;
+      if (!cur.raw && cur.ins != null && !cur.ins.killed)
+        eligible = read_eligible(core, cur.ins, cur.opnd, cur.group);
+      if (eligible == 0) cur.write_blocked = 1;
+      if (eligible == 2) cur.load_blocked = 1;
+      if (eligible == 1 && cur.write_blocked && cur.eligible_at < 0) cur.eligible_at = now;
+      if (!ready) begin
+        if (eligible == 1) begin
+          cur.eligible_wait++;
+          if (cur.eligible_wait == 2 * cfg_nr + 1)
+            fail($sformatf(
+                 "read port %0d: eligible read of tag %0d opnd %0d group %0d (word %0d) not granted within %0d cycles, held %0d cycles with %0d hazard and %0d conflict pulses",
+                 id,
+                 cur.tag,
+                 cur.opnd,
+                 cur.group,
+                 cur.ins.src_word(
+                     cur.opnd, cur.group
+                 ),
+                 2 * cfg_nr,
+                 cur.held,
+                 cur.hazard_pulses,
+                 cur.conflict_pulses
+                 ));
+          if (cur.eligible_wait == 2 * cfg_nr + 1) dump_older(core, cur.ins);
+        end
+        return;
+      end
+      st_grant++;
+      if (win) win_grant++;
+      if (cur.write_blocked && !cur.load_blocked && cur.eligible_at >= 0) begin
+        dep_reads++;
+        if (cur.eligible_at == now) dep_first++;
+        dep_delay += now - cur.eligible_at;
+      end
+      if (!cur.raw && cur.ins != null && !cur.ins.killed) begin
+        raw_check(core, cur.ins, cur.opnd, cur.group);
+        cur.ins.granted[cur.opnd*65536+cur.group] = now;
+      end
+      e = new;
+      e.due = now + 3;
+      e.req = cur;
+      if (cur.ins != null && cur.ins.killed) begin
+        e.ignore = 1;
+      end else begin
+        e.err = dvr_model_read(cur.tag, cur.opnd, cur.group, e.data, e.known);
+        if (cur.intent >= 0 && e.err != cur.intent)
+          fail($sformatf(
+               "model gives code %0d where the test expects %0d for a read of tag %0d opnd %0d group %0d",
+               e.err,
+               cur.intent,
+               cur.tag,
+               cur.opnd,
+               cur.group
+               ));
+        if (!cur.raw && e.err != 0)
+          fail($sformatf(
+               "model refuses a testbench read with code %0d: tag %0d opnd %0d group %0d",
+               e.err,
+               cur.tag,
+               cur.opnd,
+               cur.group
+               ));
+      end
+      if (e.err == 0) st_grant_ok++;
+      if (e.err != 0 && cur.held != 1)
+        fail($sformatf(
+             "read port %0d: refused read of tag %0d (code %0d) granted after %0d cycles, not at once",
+             id,
+             cur.tag,
+             e.err,
+             cur.held
+             ));
+      pend.push_back(e);
+      cur = null;
+    endfunction
+
+    function void respond(bit valid, data_t data, bit err, int code);
+      rd_exp_c e;
+      int bad;
+      int first;
+      data = data & data_mask();
+      if (pend.size() == 0 || pend[0].due != now) begin
+        if (valid) fail($sformatf("read port %0d: response without a grant 3 cycles before", id));
+        return;
+      end
+      e = pend.pop_front();
+      if (!e.ignore) begin
+        checked_reads++;
+        if (!valid) begin
+          fail($sformatf(
+               "read port %0d: no response 3 cycles after the grant of tag %0d opnd %0d group %0d",
+               id,
+               e.req.tag,
+               e.req.opnd,
+               e.req.group
+               ));
+        end else if (e.err != 0) begin
+          if (!err || code != e.err)
+            fail($sformatf(
+                 "read port %0d tag %0d opnd %0d group %0d: expected error %0d, seen err %0d code %0d",
+                 id,
+                 e.req.tag,
+                 e.req.opnd,
+                 e.req.group,
+                 e.err,
+                 err,
+                 code
+                 ));
+          else if (data != 0)
+            fail($sformatf("read port %0d: refused read returns nonzero data", id));
+        end else if (err) begin
+          fail($sformatf(
+               "read port %0d tag %0d opnd %0d group %0d: expected no error, seen code %0d",
+               id,
+               e.req.tag,
+               e.req.opnd,
+               e.req.group,
+               code
+               ));
+        end else begin
+          bad   = 0;
+          first = -1;
+          for (int k = 0; k < cfg_dbytes; k++) begin
+            if (!e.known[k]) continue;
+            known_bytes++;
+            if (data[k*8+:8] != e.data[k*8+:8]) begin
+              bad++;
+              if (first < 0) first = k;
+            end
+          end
+          if (bad != 0)
+            fail($sformatf(
+                 "read port %0d tag %0d opnd %0d group %0d: %0d bytes differ, first byte %0d expected %02h seen %02h",
+                 id,
+                 e.req.tag,
+                 e.req.opnd,
+                 e.req.group,
+                 bad,
+                 first,
+                 e.data[first*8+:8],
+                 data[first*8+:8]
+                 ));
+        end
+      end
+      if (!e.req.raw && e.req.ins != null && !e.req.ins.killed)
+        e.req.ins.read_done(e.req.beat, data);
+    endfunction
+
+    function void drive();
+      if (cur == null && q.size() != 0) begin
+        if (fast || !chance(idle_pct)) begin
+          cur  = q.pop_front();
+          fast = 0;
+        end
+      end
+      d_valid = (cur != null);
+      if (cur != null) begin
+        d_tag   = cur.tag;
+        d_opnd  = cur.opnd;
+        d_group = cur.group;
+      end
+    endfunction
+
+    function void drop_killed();
+      if (cur != null && cur.ins != null && cur.ins.killed) cur = null;
+      for (int i = q.size() - 1; i >= 0; i--) if (q[i].ins != null && q[i].ins.killed) q.delete(i);
+    endfunction
+
+    function void flush();
+      q.delete();
+      pend.delete();
+      cur = null;
+      d_valid = 0;
+    endfunction
+
+    function bit idle();
+      return q.size() == 0 && cur == null && pend.size() == 0;
+    endfunction
+  endclass
+
+  // WRITE PORT OR LOAD PORT
+  class port_c;
+    int id;
+    core_c core;
+    bit is_load;
+    wr_item_c pool[$];
+    wr_item_c cur;
+    int idle_pct = 10;
+    int stray_pct = 5;
+    bit [7:0] tag_ready;
+    bit d_valid;
+    int d_tag;
+    int d_group;
+    data_t d_data;
+    mask_t d_en;
+    bit d_last;
+    err_chk_c ec;
+    longint st_taken;
+    longint st_refused;
+
+    function void add(wr_item_c w);
+      pool.push_back(w);
+    endfunction
+
+    function void accept(bit ready, bit [7:0] tag_ready_now);
+      int err;
+      if (!d_valid) return;
+      if (is_load && !cur.raw && ready != tag_ready_now[cur.tag])
+        fail($sformatf(
+             "load port: s_ld_ready %0d while m_ld_tag_ready[%0d] is %0d",
+             ready,
+             cur.tag,
+             tag_ready_now[cur.tag]
+             ));
+      if (!ready) begin
+        st_refused++;
+        return;
+      end
+      st_taken++;
+      foreach (pool[i])
+      if (pool[i] == cur) begin
+        pool.delete(i);
+        break;
+      end
+      if (cur.ins != null && cur.ins.killed) begin
+        cur = null;
+        return;
+      end
+      if (!cur.raw && cur.ins != null && !is_load) waw_war_check(core, cur.ins, cur.group);
+      if (!cur.raw && cur.ins != null && cur.last) cur.ins.closed[cur.group] = now;
+      err = dvr_model_write(cur.tag, cur.group, cur.data, cur.en, cur.last, is_load ? -1 : id);
+      if (cur.intent >= 0 && err != cur.intent)
+        fail($sformatf(
+             "model gives code %0d where the test expects %0d for a %s of tag %0d group %0d",
+             err,
+             cur.intent,
+             is_load ? "load return" : "write",
+             cur.tag,
+             cur.group
+             ));
+      if (!cur.raw && err != 0)
+        fail($sformatf(
+             "model refuses a testbench %s with code %0d: tag %0d group %0d last %0d",
+             is_load ? "load return" : "write",
+             err,
+             cur.tag,
+             cur.group,
+             cur.last
+             ));
+      ec.expect_err(is_load ? SRC_LOAD : SRC_WRITE + id, err, cur.tag);
+      if (err != 0 && cur.first_offer != now)
+        fail($sformatf(
+             "%s port %0d: refused request of tag %0d (code %0d) offered from cycle %0d taken at %0d",
+             is_load ? "load" : "write",
+             id,
+             cur.tag,
+             err,
+             cur.first_offer,
+             now
+             ));
+      if (cur.next != null) begin
+        cur.next.avail = now + rnd_range(1, (cur.ins != null) ? cur.ins.split_gap : 1);
+        pool.push_back(cur.next);
+      end
+      if (!cur.raw && cur.ins != null) cur.ins.write_done();
+      cur = null;
+    endfunction
+
+    // A shared write port offers the oldest instruction's first result, so
+    // a younger write never holds the port against an older one. The load
+    // port returns groups in random order among the tags it may take.
+    function void drive(bit [7:0] tag_ready_now);
+      int best;
+      int ready_list[$];
+      int any_list  [$];
+      tag_ready = tag_ready_now;
+      cur = null;
+      d_valid = 0;
+      best = -1;
+      foreach (pool[i])
+      if (pool[i].raw && pool[i].avail <= now) begin
+        best = i;
+        break;
+      end
+      if (best < 0 && chance(idle_pct)) return;
+      if (best < 0 && !is_load) begin
+        foreach (pool[i])
+        if (!pool[i].raw && pool[i].avail <= now && (best < 0 || pool[i].ins.seq < pool[best].ins.seq))
+          best = i;
+      end else if (best < 0) begin
+        foreach (pool[i])
+        if (pool[i].avail <= now && (pool[i].raw || !pool[i].ins.faulting)) begin
+          any_list.push_back(i);
+          if (tag_ready[pool[i].tag]) ready_list.push_back(i);
+        end
+        if (ready_list.size() != 0 && !chance(stray_pct))
+          best = ready_list[rnd_range(0, ready_list.size()-1)];
+        else if (any_list.size() != 0 && chance(30))
+          best = any_list[rnd_range(0, any_list.size()-1)];
+      end
+      if (best < 0) return;
+      cur = pool[best];
+      if (cur.first_offer < 0) cur.first_offer = now + 1;
+      d_valid = 1;
+      d_tag = cur.tag;
+      d_group = cur.group;
+      d_data = cur.data & data_mask();
+      d_en = cur.en & all_en();
+      d_last = cur.last;
+    endfunction
+
+    function void drop_killed();
+      for (int i = pool.size() - 1; i >= 0; i--)
+      if (pool[i].ins != null && pool[i].ins.killed) pool.delete(i);
+    endfunction
+
+    function void flush();
+      pool.delete();
+      cur = null;
+      d_valid = 0;
+    endfunction
+
+    function bit idle();
+      return pool.size() == 0;
+    endfunction
+  endclass
+
+  // Builds the one or two writes of a group, the second closing it.
+  function automatic wr_item_c make_write(instr_c ins, int group, data_t data, int avail);
+    wr_item_c first;
+    wr_item_c second;
+    mask_t en;
+    mask_t part;
+    en = ins.pick_en();
+    first = new;
+    first.ins = ins;
+    first.tag = ins.tag;
+    first.group = group;
+    first.data = data;
+    first.en = en;
+    first.last = 1;
+    first.avail = avail;
+    if (chance(ins.split_pct)) begin
+      part = rand_en();
+      second = new;
+      second.ins = ins;
+      second.tag = ins.tag;
+      second.group = group;
+      second.data = data ^ rand_data();
+      second.en = en & ~part;
+      second.last = 1;
+      first.en = en & part;
+      first.last = 0;
+      first.next = second;
+      ins.writes_left += 2;
+    end else begin
+      ins.writes_left += 1;
+    end
+    return first;
+  endfunction
+
+  function automatic wr_item_c raw_item(int tag, int group, bit last, int intent);
+    wr_item_c w;
+    w = new;
+    w.raw = 1;
+    w.tag = tag;
+    w.group = group;
+    w.data = rand_data();
+    w.en = all_en();
+    w.last = last;
+    w.intent = intent;
+    w.avail = 0;
+    return w;
+  endfunction
+
+  // READ SEQUENCER AND EXECUTION UNIT
+  // Instructions of the units that share read ports pass through one
+  // sequencer in program order, so a port never holds a younger request
+  // while an older instruction still needs it.
+  class seq_c;
+    string name;
+    rd_port_c rp[$];
+    port_c wp[$];
+    int lat_min = 1;
+    int lat_max = 3;
+
+    function void dispatch(instr_c ins);
+      int k[4];
+      int port_of[4];
+      int nops;
+      int len;
+      ins.owner = this;
+      ins.bodies();
+      if (ins.kind != K_FMA) begin
+        ins.lat_min = lat_min;
+        ins.lat_max = lat_max;
+      end
+      ins.salt = rand_data();
+      ins.beat_left = new[(ins.nb > 0) ? ins.nb : 1];
+      ins.beat_acc = new[(ins.nb > 0) ? ins.nb : 1];
+      foreach (ins.beat_acc[b]) ins.beat_acc[b] = '0;
+      nops = 0;
+      for (int o = 0; o < 4; o++) begin
+        k[o] = 0;
+        port_of[o] = 0;
+        if (ins.hi[o] >= ins.lo[o]) begin
+          port_of[o] = nops % rp.size();
+          nops++;
+        end
+      end
+      for (int b = 0; b < ins.nb; b++) begin
+        for (int o = 0; o < 4; o++) begin
+          len = ins.hi[o] - ins.lo[o] + 1;
+          if (len <= 0 || k[o] >= len) continue;
+          if (k[o] * ins.nb / len != b) continue;
+          rp[port_of[o]].push(ins, o, ins.lo[o] + k[o], b);
+          ins.beat_left[b]++;
+          ins.reads_left++;
+          k[o]++;
+        end
+      end
+      ins.emit();
+      ins.check_finish();
+    endfunction
+
+    function void send_write(instr_c ins, int group, data_t data);
+      port_c p;
+      p = wp[group%wp.size()];
+      p.add(make_write(ins, group, data, now + rnd_range(ins.lat_min, ins.lat_max)));
+    endfunction
+  endclass
+
+  // LOAD UNIT
+  function automatic void load_dispatch(instr_c ins, port_c ld);
+    int lat;
+    wr_item_c w;
+    ins.bodies();
+    ins.next_beat = ins.nb;
+    for (int g = ins.dlo; g <= ins.dhi; g++) begin
+      lat = ins.ld_group_lat.exists(g) ? ins.ld_group_lat[g] :
+          rnd_range(ins.ld_lat_min, ins.ld_lat_max);
+      w = make_write(ins, g, rand_data(), ins.issue_cycle + lat);
+      ld.add(w);
+    end
+    ins.check_finish();
+  endfunction
+
+  // SCALAR CORE
+  class core_c;
+    instr_c prog[$];
+    instr_c cur;
+    instr_c inflight[$];
+    instr_c issued[$];
+    instr_c buffered[$];  // retired loads whose returns may still wait in the transfer buffer
+    err_chk_c ec;
+    int seq_next;
+    int hold_commit;
+    int cmt_min = 1;
+    int cmt_max = 12;
+    int slow_cmt_pct = 8;
+    int iss_idle_pct = 20;
+    int spec_pct = 85;
+    bit fast;
+    int raw_cmt[$];
+    int iss_count;
+    int retire_count;
+    int last_progress;
+
+    bit d_iss_valid;
+    int d_iss_tag;
+    bit d_cmt_valid;
+    int d_cmt_tag;
+    bit d_cmt_raw;
+    instr_c cmt_cur;
+
+    // kill and fault driver, off unless enabled
+    bit kill_en;
+    bit fault_en;
+    int kill_pct = 1;
+    instr_c kill_cur;
+    bit kill_wait_rb;
+    int kill_tag;
+    bit kill_fault;
+    int kill_index;
+    bit d_kill_valid;
+    int d_kill_tag;
+    int kill_count;
+
+    function bit all_committed();
+      foreach (inflight[i]) if (!inflight[i].committed) return 0;
+      return 1;
+    endfunction
+
+    function instr_c oldest_uncommitted();
+      foreach (inflight[i]) if (!inflight[i].committed) return inflight[i];
+      return null;
+    endfunction
+
+    function void issue_handshake(bit ready);
+      int exp_tag;
+      int err;
+      instr_c ins;
+      if (!d_iss_valid || !ready) return;
+      ins = cur;
+      cur = null;
+      exp_tag = dvr_model_expected_tag();
+      err = dvr_model_issue(
+          d_iss_tag,
+          ins.spec_eff,
+          ins.vsew,
+          ins.vlmul,
+          ins.vill,
+          ins.vl,
+          ins.vstart,
+          ins.vm,
+          ins.src_en[0] | (ins.src_en[1] << 1) | (ins.src_en[2] << 2),
+          ins.src_reg[0],
+          ins.src_reg[1],
+          ins.src_reg[2],
+          ins.src_eew[0],
+          ins.src_eew[1],
+          ins.src_eew[2],
+          ins.src_xlane[0] | (ins.src_xlane[1] << 1) | (ins.src_xlane[2] << 2),
+          ins.src_elem0[0] | (ins.src_elem0[1] << 1) | (ins.src_elem0[2] << 2),
+          ins.vd_en,
+          ins.vd_reg,
+          ins.vd_eew,
+          ins.vd_elem0
+      );
+      ins.tag = exp_tag;
+      ins.exp_err = err;
+      ins.seq = seq_next++;
+      ins.issue_cycle = now;
+      ins.commit_at = now +
+          (chance(slow_cmt_pct) ? rnd_range(20, 80) : rnd_range(cmt_min, cmt_max));
+      ins.committed = 0;
+      ins.finished = 0;
+      ins.killed = 0;
+      if (ins.intent >= 0 && err != ins.intent)
+        fail(
+            $sformatf(
+            "model gives issue code %0d where the test expects %0d: %s", err, ins.intent, ins.text()
+            ));
+      if (err < 0)
+        fail($sformatf(
+             "issue of tag %0d taken while the model still holds its slot: %s", exp_tag, ins.text()
+             ));
+      else if (ins.intent < 0 && err != 0)
+        fail($sformatf("model refuses a generated instruction with code %0d: %s", err, ins.text()));
+      ec.expect_err(SRC_ISSUE, err, exp_tag);
+      for (int i = buffered.size() - 1; i >= 0; i--)
+      if (buffered[i].tag == ins.tag) buffered.delete(i);
+      inflight.push_back(ins);
+      iss_count++;
+      last_progress = now;
+      if (err != 0) ins.finished = 1;
+      else if (!ins.manual) issued.push_back(ins);
+    endfunction
+
+    function void commit_handshake();
+      int err;
+      if (!d_cmt_valid) return;
+      err = dvr_model_commit(d_cmt_tag);
+      ec.expect_err(SRC_COMMIT, err, d_cmt_tag);
+      if (!d_cmt_raw) begin
+        if (err != 0)
+          fail($sformatf("model refuses the commit of tag %0d with code %0d", d_cmt_tag, err));
+        cmt_cur.committed = 1;
+      end
+    endfunction
+
+    function void retire();
+      for (int i = inflight.size() - 1; i >= 0; i--)
+      if (inflight[i].committed && inflight[i].finished) begin
+        if (inflight[i].kind == K_LOAD && inflight[i].exp_err == 0) buffered.push_back(inflight[i]);
+        inflight.delete(i);
+        retire_count++;
+        last_progress = now;
+      end
+    endfunction
+
+    function void drive_commit();
+      instr_c ins;
+      d_cmt_valid = 0;
+      d_cmt_raw = 0;
+      cmt_cur = null;
+      if (d_kill_valid) return;
+      if (raw_cmt.size() != 0) begin
+        d_cmt_valid = 1;
+        d_cmt_raw   = 1;
+        d_cmt_tag   = raw_cmt.pop_front();
+        return;
+      end
+      if (hold_commit != 0) return;
+      ins = oldest_uncommitted();
+      if (ins == null || now < ins.commit_at) return;
+      d_cmt_valid = 1;
+      d_cmt_tag = ins.tag;
+      cmt_cur = ins;
+    endfunction
+
+    function void drive_issue();
+      d_iss_valid = 0;
+      if (d_kill_valid || kill_wait_rb) return;
+      if (cur == null && prog.size() != 0) begin
+        if (fast || !chance(iss_idle_pct)) begin
+          cur = prog.pop_front();
+          cur.spec_eff = (cur.spec >= 0) ? cur.spec : chance(spec_pct);
+        end
+      end
+      if (cur == null) return;
+      if (cur.spec_eff == 0 && !cur.force_present && (!all_committed() || d_cmt_valid)) return;
+      fast = 0;
+      d_iss_valid = 1;
+      if (cur.tag_override >= 0) d_iss_tag = cur.tag_override;
+      else if (cur.tag_override == -2) d_iss_tag = (dvr_model_expected_tag() + 1) % 8;
+      else d_iss_tag = dvr_model_expected_tag();
+    endfunction
+
+    // KILL DRIVER
+    function void kill_handshake(bit ready);
+      int err;
+      if (!d_kill_valid || !ready) return;
+      err = dvr_model_kill(kill_cur.tag, kill_fault, kill_index);
+      if (err != 0)
+        fail($sformatf(
+             "model refuses the %s of tag %0d with code %0d",
+             kill_fault ? "fault" : "kill",
+             kill_cur.tag,
+             err
+             ));
+      ec.expect_err(SRC_KILL, err, kill_cur.tag);
+      kill_tag = kill_cur.tag;
+      for (int i = inflight.size() - 1; i >= 0; i--)
+      if (inflight[i].seq >= kill_cur.seq) begin
+        inflight[i].killed = 1;
+        inflight.delete(i);
+      end
+      kill_cur = null;
+      kill_wait_rb = 1;
+      kill_count++;
+    endfunction
+
+    function void rollback_seen(bit valid, int tag, bit fault, int vstart);
+      if (!valid) return;
+      if (!kill_wait_rb) begin
+        fail("rollback done without a kill");
+        return;
+      end
+      if (tag != kill_tag || fault != kill_fault || vstart != kill_index)
+        fail($sformatf(
+             "rollback done: expected tag %0d fault %0d vstart %0d, seen tag %0d fault %0d vstart %0d",
+             kill_tag,
+             kill_fault,
+             kill_index,
+             tag,
+             fault,
+             vstart
+             ));
+      kill_wait_rb = 0;
+    endfunction
+
+    // A load faults at the first element of its lowest open group, so every
+    // group below the element is closed. Its returns stop from here on.
+    function void pick_fault();
+      instr_c x;
+      int g;
+      x = oldest_uncommitted();
+      if (x == null || x.kind != K_LOAD || x.exp_err != 0 || x.manual) return;
+      g = x.dlo;
+      while (g <= x.dhi && x.closed.exists(g)) g++;
+      if (g > x.dhi) return;
+      kill_cur   = x;
+      kill_fault = 1;
+      kill_index = g * cfg_dlen / eew_bits(x.vd_eew);
+      if (kill_index < x.vstart) kill_index = x.vstart;
+      x.faulting = 1;
+    endfunction
+
+    function void drive_kill();
+      instr_c cands[$];
+      d_kill_valid = 0;
+      if (!kill_en || kill_wait_rb) return;
+      if (kill_cur == null && chance(kill_pct)) begin
+        if (fault_en) begin
+          pick_fault();
+        end else begin
+          foreach (inflight[i])
+          if (!inflight[i].committed && inflight[i].spec_eff != 0 && !inflight[i].manual)
+            cands.push_back(inflight[i]);
+          if (cands.size() != 0) kill_cur = cands[rnd_range(0, cands.size()-1)];
+          kill_fault = 0;
+          kill_index = 0;
+        end
+      end
+      if (kill_cur == null) return;
+      if (kill_cur.committed) begin
+        kill_cur.faulting = 0;
+        kill_cur = null;
+        return;
+      end
+      d_kill_valid = 1;
+      d_kill_tag   = kill_cur.tag;
+    endfunction
+
+    function void flush();
+      if (cur != null) prog.push_front(cur);
+      cur = null;
+      inflight.delete();
+      issued.delete();
+      buffered.delete();
+      raw_cmt.delete();
+      kill_cur = null;
+      kill_wait_rb = 0;
+      d_iss_valid = 0;
+      d_cmt_valid = 0;
+      d_kill_valid = 0;
+    endfunction
+
+    function bit idle();
+      return prog.size() == 0 && cur == null && inflight.size() == 0 && raw_cmt.size() == 0;
+    endfunction
+  endclass
+
+  // TESTBENCH ENVIRONMENT
+  class env_c;
+    core_c core;
+    err_chk_c ec;
+    rd_port_c rp[$];
+    port_c wp[$];
+    port_c ld;
+    seq_c sq_fma;
+    seq_c sq_alu;
+    seq_c sq_misc;
+    seq_c sq_store;
+    int rst_pending;
+    int rst_cycles;
+    bit first_after_reset;
+    int wd_limit = 5000;
+    bit wd_fired;
+    bit check_perf_sum = 1;
+    int inject_pct;
+    int injected;
+    longint cycles;
+
+    // sampled outputs
+    bit in_rst_low;
+    bit in_iss_ready;
+    bit [7:0] in_rd_ready;
+    bit [7:0] in_rd_valid;
+    bit [7:0] in_rd_err;
+    data_t in_rd_data[8];
+    int in_rd_code[8];
+    bit [7:0] in_wr_ready;
+    bit in_ld_ready;
+    bit [7:0] in_ld_tag_ready;
+    bit [7:0] in_err_valid;
+    int in_err_code[8];
+    int in_err_tag[8];
+    bit [7:0] in_perf_grant;
+    bit [7:0] in_perf_conf;
+    bit [7:0] in_perf_haz;
+    bit in_kill_ready;
+    bit in_rb_valid;
+    int in_rb_tag;
+    bit in_rb_fault;
+    int in_rb_vstart;
+    bit in_xl_ready;
+    bit in_xl_valid;
+    bit in_undo_stall;
+    longint st_undo;
+    longint st_ld_reserve;
+
+    // drive
+    bit d_rst_n;
+
+    function new();
+      int f;
+      int r;
+      int a;
+      int m;
+      ec = new;
+      ec.nsrc = 4 + cfg_nw;
+      core = new;
+      core.ec = ec;
+      for (int p = 0; p < cfg_nr; p++) begin
+        rd_port_c x;
+        x = new;
+        x.id = p;
+        x.core = core;
+        rp.push_back(x);
+      end
+      for (int p = 0; p < cfg_nw; p++) begin
+        port_c w;
+        w = new;
+        w.id = p;
+        w.ec = ec;
+        w.core = core;
+        wp.push_back(w);
+      end
+      ld = new;
+      ld.id = -1;
+      ld.is_load = 1;
+      ld.ec = ec;
+      ld.core = core;
+      ld.idle_pct = 5;
+      sq_fma = new;
+      sq_fma.name = "fma";
+      sq_alu = new;
+      sq_alu.name = "alu";
+      sq_store = new;
+      sq_store.name = "store";
+
+      // read ports: the FMA takes up to three, the store one, the rest
+      // goes to the ALU and the other units
+      f = (cfg_nr >= 5) ? 3 : cfg_nr - 2;
+      r = cfg_nr - 1 - f;
+      a = (r >= 2) ? (r + 1) / 2 : r;
+      m = r - a;
+      for (int p = 0; p < f; p++) sq_fma.rp.push_back(rp[p]);
+      for (int p = f; p < f + a; p++) sq_alu.rp.push_back(rp[p]);
+      if (m > 0) begin
+        sq_misc = new;
+        sq_misc.name = "misc";
+        for (int p = f + a; p < f + a + m; p++) sq_misc.rp.push_back(rp[p]);
+      end else begin
+        sq_misc = sq_alu;
+      end
+      sq_store.rp.push_back(rp[cfg_nr-1]);
+
+      // write ports
+      if (cfg_nw >= 4) begin
+        sq_fma.wp.push_back(wp[0]);
+        sq_alu.wp.push_back(wp[1]);
+        sq_alu.wp.push_back(wp[3]);
+        if (sq_misc != sq_alu) sq_misc.wp.push_back(wp[2]);
+        else sq_alu.wp.push_back(wp[2]);
+      end else if (cfg_nw >= 2) begin
+        sq_fma.wp.push_back(wp[0]);
+        sq_alu.wp.push_back(wp[1]);
+        if (sq_misc != sq_alu) begin
+          sq_misc.wp.push_back(wp[0]);
+          sq_misc.wp.push_back(wp[1]);
+        end else begin
+          sq_alu.wp.push_back(wp[0]);
+        end
+        if (cfg_nw == 3) sq_alu.wp.push_back(wp[2]);
+      end else begin
+        sq_fma.wp.push_back(wp[0]);
+        sq_alu.wp.push_back(wp[0]);
+        if (sq_misc != sq_alu) sq_misc.wp.push_back(wp[0]);
+      end
+      sq_fma.lat_min = 4;
+      sq_fma.lat_max = 4;
+      sq_alu.lat_min = 1;
+      sq_alu.lat_max = 3;
+      if (sq_misc != sq_alu) begin
+        sq_misc.lat_min = 2;
+        sq_misc.lat_max = 6;
+      end
+      d_rst_n = 0;
+    endfunction
+
+    function void set_idle(int rd_pct, int wr_pct, int iss_pct);
+      foreach (rp[p]) rp[p].idle_pct = rd_pct;
+      foreach (wp[p]) wp[p].idle_pct = wr_pct;
+      ld.idle_pct = wr_pct;
+      core.iss_idle_pct = iss_pct;
+    endfunction
+
+    function void dispatch(instr_c ins);
+      case (ins.kind)
+        K_FMA: begin
+          ins.lat_min = 4;
+          ins.lat_max = 4;
+          sq_fma.dispatch(ins);
+        end
+        K_ALU: sq_alu.dispatch(ins);
+        K_MASK, K_WIDEN, K_NARROW, K_RED, K_MVXS, K_MVSX: sq_misc.dispatch(ins);
+        K_LOAD: load_dispatch(ins, ld);
+        default: sq_store.dispatch(ins);
+      endcase
+    endfunction
+
+    function void flush_all();
+      core.flush();
+      foreach (rp[p]) rp[p].flush();
+      foreach (wp[p]) wp[p].flush();
+      ld.flush();
+      ec.q.delete();
+    endfunction
+
+    function void reset(int n);
+      rst_pending = n;
+    endfunction
+
+    function bit idle();
+      if (!core.idle()) return 0;
+      foreach (rp[p]) if (!rp[p].idle()) return 0;
+      foreach (wp[p]) if (!wp[p].idle()) return 0;
+      return ld.idle();
+    endfunction
+
+    // Called at every rising clock edge with the outputs of the cycle that
+    // ends there. Requests for the next cycle are left in the d_ fields.
+    function void step();
+      now++;
+      if (in_rst_low) begin
+        dvr_model_reset();
+        rst_cycles++;
+        check_reset();
+        first_after_reset = 1;
+      end else begin
+        cycles++;
+        rst_cycles = 0;
+        ec.check(in_err_valid, in_err_code, in_err_tag);
+        if (first_after_reset && core.d_iss_valid && !in_iss_ready)
+          fail("the issue presented in the first cycle after reset was not taken");
+        first_after_reset = 0;
+        core.kill_handshake(in_kill_ready);
+        core.rollback_seen(in_rb_valid, in_rb_tag, in_rb_fault, in_rb_vstart);
+        st_undo += in_undo_stall;
+        count_load_reserve();
+        foreach (rp[p]) begin
+          if (rp[p].d_valid) begin
+            rp[p].cur.hazard_pulses += in_perf_haz[p];
+            rp[p].cur.conflict_pulses += in_perf_conf[p];
+          end
+          rp[p].st_pgrant += in_perf_grant[p];
+          rp[p].st_conf += in_perf_conf[p];
+          rp[p].st_haz += in_perf_haz[p];
+        end
+        foreach (rp[p]) rp[p].respond(in_rd_valid[p], in_rd_data[p], in_rd_err[p], in_rd_code[p]);
+        foreach (rp[p]) rp[p].grant(in_rd_ready[p]);
+        foreach (wp[p]) wp[p].accept(in_wr_ready[p], in_ld_tag_ready);
+        ld.accept(in_ld_ready, in_ld_tag_ready);
+        core.commit_handshake();
+        core.issue_handshake(in_iss_ready);
+        while (core.issued.size() != 0) dispatch(core.issued.pop_front());
+        core.retire();
+        if (!core.idle() && now - core.last_progress > wd_limit && !wd_fired) begin
+          wd_fired = 1;
+          fail($sformatf(
+               "watchdog: nothing issued or retired for %0d cycles, %0d in flight, oldest %s",
+               wd_limit,
+               core.inflight.size(),
+               (core.inflight.size() != 0) ? core.inflight[0].text() : "none"
+               ));
+        end
+      end
+
+      // next cycle
+      if (rst_pending > 0) begin
+        rst_pending--;
+        d_rst_n = 0;
+        flush_all();
+        drive_reset_probe();
+        return;
+      end
+      d_rst_n = 1;
+      if (core.kill_wait_rb || core.d_kill_valid) drop_killed();
+      if (inject_pct > 0 && chance(inject_pct)) inject();
+      core.drive_kill();
+      core.drive_commit();
+      core.drive_issue();
+      foreach (rp[p]) rp[p].drive();
+      foreach (wp[p]) wp[p].drive(in_ld_tag_ready);
+      ld.drive(in_ld_tag_ready);
+    endfunction
+
+    // Requests that must be refused, mixed into live traffic. Only tags of
+    // uncommitted instructions are used, so none can retire and come back
+    // as an instruction that would take the request.
+    function void inject();
+      instr_c cands[$];
+      instr_c x;
+      instr_c oldest;
+      int p;
+      oldest = core.oldest_uncommitted();
+      foreach (core.inflight[i])
+      if (!core.inflight[i].committed && core.inflight[i].exp_err == 0 && !core.inflight[i].manual)
+        cands.push_back(core.inflight[i]);
+      if (cands.size() == 0) return;
+      x = cands[rnd_range(0, cands.size()-1)];
+      case (rnd_range(
+          0, 3
+      ))
+        0:
+        if (x.vm != 0) begin
+          p = rnd_range(0, cfg_nr - 1);
+          if (rp[p].cur == null) begin
+            rp[p].push_raw(x.tag, 3, 0, 10, 1);
+            rp[p].fast = 1;
+            injected++;
+          end
+        end
+        1:
+        if (x.vd_en == 0) begin
+          wp[rnd_range(0, cfg_nw-1)].add(raw_item(x.tag, 0, 1, 10));
+          injected++;
+        end
+        2:
+        if (x.vd_en == 0) begin
+          ld.add(raw_item(x.tag, 0, 1, 10));
+          injected++;
+        end
+        default:
+        if (x != oldest && core.raw_cmt.size() == 0) begin
+          core.raw_cmt.push_back(x.tag);
+          injected++;
+        end
+      endcase
+    endfunction
+
+    // cycles in which the load port takes one in-flight load and refuses
+    // another, which is the last transfer buffer entry kept for the oldest
+    function void count_load_reserve();
+      bit high;
+      bit low;
+      high = 0;
+      low  = 0;
+      foreach (core.inflight[i])
+      if (core.inflight[i].kind == K_LOAD && core.inflight[i].exp_err == 0 && !core.inflight[i].finished) begin
+        if (in_ld_tag_ready[core.inflight[i].tag]) high = 1;
+        else low = 1;
+      end
+      if (high && low) st_ld_reserve++;
+    endfunction
+
+    function void drop_killed();
+      foreach (rp[p]) rp[p].drop_killed();
+      foreach (wp[p]) wp[p].drop_killed();
+      ld.drop_killed();
+    endfunction
+
+    // While reset is low every port is offered a request, and none may be
+    // taken.
+    function void drive_reset_probe();
+      core.d_iss_valid = 1;
+      core.d_iss_tag = 0;
+      core.d_cmt_valid = 0;
+      core.d_kill_valid = 0;
+      foreach (rp[p]) begin
+        rp[p].d_valid = 1;
+        rp[p].d_tag   = 0;
+        rp[p].d_opnd  = 1;
+        rp[p].d_group = 0;
+      end
+      foreach (wp[p]) begin
+        wp[p].d_valid = 1;
+        wp[p].d_tag = 0;
+        wp[p].d_group = 0;
+        wp[p].d_data = '0;
+        wp[p].d_en = '0;
+        wp[p].d_last = 1;
+      end
+      ld.d_valid = 1;
+      ld.d_tag = 0;
+      ld.d_group = 0;
+      ld.d_data = '0;
+      ld.d_en = '0;
+      ld.d_last = 1;
+    endfunction
+
+    // Responses granted before reset may still leave their flops in the
+    // first reset cycle, so response outputs are checked from the second.
+    function void check_reset();
+      if (in_iss_ready) fail("s_iss_ready high during reset");
+      if (in_rd_ready != 0) fail($sformatf("s_rd_ready %b during reset", in_rd_ready));
+      if (in_wr_ready != 0) fail($sformatf("s_wr_ready %b during reset", in_wr_ready));
+      if (in_ld_ready) fail("s_ld_ready high during reset");
+      if (in_ld_tag_ready != 0) fail($sformatf("m_ld_tag_ready %b during reset", in_ld_tag_ready));
+      if (rst_cycles > 1) begin
+        if (in_rd_valid != 0) fail($sformatf("m_rd_valid %b in reset", in_rd_valid));
+        if (in_err_valid != 0) fail($sformatf("m_err_valid %b in reset", in_err_valid));
+        if (in_rb_valid) fail("m_rb_valid in reset");
+      end
+    endfunction
+
+    function void perf_report(string test);
+      longint g;
+      longint c;
+      longint h;
+      longint pg;
+      longint kb;
+      longint nreads;
+      longint gok;
+      gok = 0;
+      g = 0;
+      c = 0;
+      h = 0;
+      pg = 0;
+      kb = 0;
+      nreads = 0;
+      foreach (rp[p]) begin
+        g += rp[p].st_grant;
+        gok += rp[p].st_grant_ok;
+        pg += rp[p].st_pgrant;
+        c += rp[p].st_conf;
+        h += rp[p].st_haz;
+        kb += rp[p].known_bytes;
+        nreads += rp[p].checked_reads;
+      end
+      $display(
+          "PERF %s %s: cycles %0d instructions %0d read grants %0d (perf pulses %0d) conflicts %0d conflict rate %0.4f hazard stalls %0d undo stall cycles %0d, load port one-entry cycles %0d, bytes checked %0d in %0d reads",
+          test, cfg_name, cycles, core.iss_count, g, pg, c,
+          (pg + c != 0) ? real'(c) / real'(pg + c) : 0.0, h, st_undo, st_ld_reserve, kb, nreads);
+      begin
+        longint dr;
+        longint df;
+        longint dd;
+        dr = 0;
+        df = 0;
+        dd = 0;
+        foreach (rp[p]) begin
+          dr += rp[p].dep_reads;
+          df += rp[p].dep_first;
+          dd += rp[p].dep_delay;
+        end
+        $display(
+            "PERF %s %s: dependent reads behind a write-port producer %0d, granted in the first eligible cycle %0d (%0.3f), mean delay %0.2f cycles",
+            test, cfg_name, dr, df, (dr != 0) ? real'(df) / real'(dr) : 0.0,
+            (dr != 0) ? real'(dd) / real'(dr) : 0.0);
+      end
+
+      // refused reads are granted but raise no grant pulse
+      if (check_perf_sum && gok != pg)
+        fail($sformatf("m_perf_rd_grant pulses %0d differ from accepted read grants %0d", pg, gok));
+    endfunction
+  endclass
+
+  // INSTRUCTION BUILDERS
+  function automatic instr_c new_instr(int kind, int sew, int lmul_log2, int vl);
+    instr_c i;
+    i = new;
+    i.kind = kind;
+    i.vsew = sew;
+    i.vlmul = lmul_code(lmul_log2);
+    i.vl = vl;
+    for (int o = 0; o < 3; o++) begin
+      i.src_en[o] = 0;
+      i.src_reg[o] = 0;
+      i.src_eew[o] = sew;
+      i.src_xlane[o] = 0;
+      i.src_elem0[o] = 0;
+    end
+    i.vd_eew = sew;
+    return i;
+  endfunction
+
+  function automatic instr_c mk_load(int vd, int eew, int sew, int lmul_log2, int vl);
+    instr_c i;
+    i = new_instr(K_LOAD, sew, lmul_log2, vl);
+    i.vd_en = 1;
+    i.vd_reg = vd;
+    i.vd_eew = eew;
+    return i;
+  endfunction
+
+  function automatic instr_c mk_read(int vs, int eew, int sew, int lmul_log2, int vl);
+    instr_c i;
+    i = new_instr(K_READ, sew, lmul_log2, vl);
+    i.src_en[1] = 1;
+    i.src_reg[1] = vs;
+    i.src_eew[1] = eew;
+    return i;
+  endfunction
+
+  function automatic instr_c mk_store(int vs3, int eew, int sew, int lmul_log2, int vl);
+    instr_c i;
+    i = new_instr(K_STORE, sew, lmul_log2, vl);
+    i.src_en[2] = 1;
+    i.src_reg[2] = vs3;
+    i.src_eew[2] = eew;
+    return i;
+  endfunction
+
+  function automatic instr_c mk_op(int kind, int vd, int vs1, int vs2, int sew, int lmul_log2,
+                                   int vl);
+    instr_c i;
+    i = new_instr(kind, sew, lmul_log2, vl);
+    i.vd_en = 1;
+    i.vd_reg = vd;
+    i.src_en[1] = 1;
+    i.src_reg[1] = vs2;
+    if (vs1 >= 0) begin
+      i.src_en[0]  = 1;
+      i.src_reg[0] = vs1;
+    end
+    if (kind == K_FMA) begin
+      i.src_en[2]  = 1;
+      i.src_reg[2] = vd;
+    end
+    return i;
+  endfunction
+
+  // RANDOM INSTRUCTIONS
+  function automatic int emul_regs(int emul_log2);
+    return (emul_log2 > 0) ? (1 << emul_log2) : 1;
+  endfunction
+
+  function automatic int pick_reg(int emul_log2);
+    int n;
+    n = emul_regs(emul_log2);
+    return rnd_range(0, 32 / n - 1) * n;
+  endfunction
+
+  function automatic bit overlap(int a, int na, int b, int nb);
+    return a < b + nb && b < a + na;
+  endfunction
+
+  // Draws a legal instruction of the kind. Registers are drawn until the
+  // destination overlaps no source, except the cases where the write of a
+  // group always follows the reads of the same bytes (vd = vs3 or vd = vs2
+  // at the same EEW, and element-0 destinations).
+  function automatic instr_c gen_random(int kind, int max_lmul_log2);
+    instr_c i;
+    int maxs;
+    int sew;
+    int l;
+    int vlmax;
+    int vl;
+    int e;
+    int emul;
+    int sl;
+    int dl;
+    int ok;
+    int tries;
+    maxs = (cfg_elen == 64) ? 3 : 2;
+    if (kind == K_WIDEN || kind == K_NARROW) maxs = maxs - 1;
+    for (tries = 0; tries < 100; tries++) begin
+      sew = rnd_range(0, maxs);
+      l   = rnd_range(-3, max_lmul_log2);
+      if ((kind == K_WIDEN || kind == K_NARROW) && l > 2) l = 2;
+      if ((8 << sew) > (cfg_elen >> ((l < 0) ? -l : 0))) continue;
+      vlmax = vlmax_of(sew, l);
+      if (vlmax < 1) continue;
+      break;
+    end
+    if (tries == 100) begin
+      sew = 0;
+      l = 0;
+      vlmax = vlmax_of(0, 0);
+    end
+    if (chance(55)) vl = vlmax;
+    else if (chance(6)) vl = 0;
+    else vl = rnd_range(1, vlmax);
+    i = new_instr(kind, sew, l, vl);
+    if (chance(10)) i.vstart = rnd_range(0, vl);
+    i.vm = (kind == K_LOAD || kind == K_MVXS || kind == K_MVSX) ? 1 : (chance(25) ? 0 : 1);
+    for (tries = 0; tries < 200; tries++) begin
+      ok = 1;
+      case (kind)
+        K_ALU, K_FMA, K_MASK: begin
+          i.src_en[0] = (kind == K_ALU) ? chance(70) : 1;
+          i.src_en[1] = 1;
+          i.src_reg[0] = pick_reg(l);
+          i.src_reg[1] = pick_reg(l);
+          i.vd_en = 1;
+          if (kind == K_MASK) begin
+            i.vd_eew = 4;
+            i.vd_reg = rnd_range(0, 31);
+            dl = 0;
+          end else begin
+            i.vd_reg = pick_reg(l);
+            dl = l;
+            if (kind == K_ALU && chance(20)) i.vd_reg = i.src_reg[1];
+          end
+          if (kind == K_FMA) begin
+            i.src_en[2]  = 1;
+            i.src_reg[2] = i.vd_reg;
+          end
+          for (int o = 0; o < 2; o++)
+          if (i.src_en[o] && overlap(i.vd_reg, emul_regs(dl), i.src_reg[o], emul_regs(l)))
+            if (!(kind == K_ALU && o == 1 && i.vd_reg == i.src_reg[1])) ok = 0;
+        end
+        K_WIDEN: begin
+          i.src_en[0] = 1;
+          i.src_en[1] = 1;
+          i.src_reg[0] = pick_reg(l);
+          i.src_reg[1] = pick_reg(l);
+          i.vd_en = 1;
+          i.vd_eew = sew + 1;
+          i.vd_reg = pick_reg(l + 1);
+          for (int o = 0; o < 2; o++)
+          if (overlap(i.vd_reg, emul_regs(l + 1), i.src_reg[o], emul_regs(l))) ok = 0;
+        end
+        K_NARROW: begin
+          i.src_en[0] = 1;
+          i.src_en[1] = 1;
+          i.src_reg[0] = pick_reg(l);
+          i.src_eew[1] = sew + 1;
+          i.src_reg[1] = pick_reg(l + 1);
+          i.vd_en = 1;
+          i.vd_reg = pick_reg(l);
+          if (overlap(i.vd_reg, emul_regs(l), i.src_reg[0], emul_regs(l))) ok = 0;
+          if (overlap(i.vd_reg, emul_regs(l), i.src_reg[1], emul_regs(l + 1))) ok = 0;
+        end
+        K_RED: begin
+          i.src_en[0] = 1;
+          i.src_elem0[0] = 1;
+          i.src_reg[0] = rnd_range(0, 31);
+          i.src_en[1] = 1;
+          i.src_reg[1] = pick_reg(l);
+          i.vd_en = 1;
+          i.vd_elem0 = 1;
+          i.vd_reg = rnd_range(0, 31);
+        end
+        K_MVXS: begin
+          i.src_en[1] = 1;
+          i.src_elem0[1] = 1;
+          i.src_reg[1] = rnd_range(0, 31);
+        end
+        K_MVSX: begin
+          i.vd_en = 1;
+          i.vd_elem0 = 1;
+          i.vd_reg = rnd_range(0, 31);
+        end
+        K_LOAD, K_STORE: begin
+          e = rnd_range(0, maxs);
+          emul = l + e - sew;
+          if (emul < -3 || emul > 3) begin
+            ok = 0;
+          end else if (kind == K_LOAD) begin
+            i.vd_en  = 1;
+            i.vd_eew = e;
+            i.vd_reg = pick_reg(emul);
+          end else begin
+            i.src_en[2]  = 1;
+            i.src_eew[2] = e;
+            i.src_reg[2] = pick_reg(emul);
+          end
+        end
+        default: ;
+      endcase
+      if (ok && i.vm == 0 && i.vd_en && !i.vd_elem0) begin
+        dl = (i.vd_eew == 4) ? 0 : l + i.vd_eew - sew;
+        if (overlap(i.vd_reg, emul_regs(dl), 0, 1)) ok = 0;
+      end
+      if (ok) break;
+    end
+    if (!ok) begin
+      i = mk_read(0, 0, 0, 0, vlmax_of(0, 0));
+    end
+    return i;
+  endfunction
+
+endpackage

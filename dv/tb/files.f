@@ -1,0 +1,13 @@
++incdir+dv/model
+dv/macros/fakeregfile_64x64.v
+dv/macros/fakeregfile_128x64.v
+dv/checkers/dvr_top_chk.sv
+dv/checkers/dvr_lane_chk.sv
+dv/checkers/dvr_chain_chk.sv
+dv/checkers/dvr_ram_chk.sv
+dv/checkers/dvr_rdarb_chk.sv
+dv/checkers/dvr_wrbuf_chk.sv
+dv/tb/dvr_tb_pkg.sv
+dv/tb/tb.sv
+dv/model/dvr_model.c
+dv/model/dvr_model_dpi.c

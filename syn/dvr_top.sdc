@@ -1,0 +1,16 @@
+# Times in picoseconds, the unit of the ASAP7 standard-cell libraries.
+set clock_period 2604
+set input_max [expr {0.40 * $clock_period}]
+set input_min 50
+set output_max [expr {0.40 * $clock_period}]
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# The reset is unbuffered before placement, so only data pins are timed.
+set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]

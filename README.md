@@ -1,0 +1,148 @@
+# Dravite-VRF
+
+Dravite-VRF is the 32-register vector register file of a lane-based RISC-V
+Vector 1.0 unit that is fed speculatively by out-of-order cores. The datapath
+is DLEN = 64 x LANES bits wide. Each lane keeps its slice of every register in
+BANKS element-interleaved banks with one read and one write port, and has its
+own read arbiter and write buffer. A central scoreboard orders every access by
+program order at element-group granularity, so execution units chain on each
+other's results group by group.
+
+```
+          issue  commit  kill           NR read, NW write, load, cross-lane ports
+            |      |      |                          |
+       +----v------v------v-----+                    |
+       |       dvr_chain        |<-------------------+
+       | 8 slots, RAW/WAR/WAW,  |   tag, operand, group
+       | age, byte enables      |
+       +----+--------------^----+
+            | eligible,    | grants, accepts (lane 0)
+            | bank, row    |
+   +--------v------+  +----+----------+       +---------------+
+   | dvr_lane 0    |  | dvr_lane 1    |  ...  | dvr_lane L-1  |
+   |  dvr_rdarb    |  |               |       |               |
+   |  dvr_wrbuf    |  |               |       |               |
+   |  dvr_bank x B |  |               |       |               |
+   +---------------+  +---------------+       +---------------+
+        64 bits            64 bits                 64 bits
+```
+
+The design is described in `doc/design.rst`, and everything seen at the ports
+is specified in `doc/interface.rst`. The block has no software-visible
+registers, so there is no register header.
+
+## Features
+
+Built and tested:
+
+- 32 registers, VLEN 128 to 8,192, 1 to 16 lanes, 2 to 16 banks per lane,
+  ELEN 32 or 64, 3 to 8 read ports and 1 to 4 write ports, checked at
+  elaboration.
+- A bank map with a per-register skew, so group J of v0, v8, v16 and v24 sit
+  in four banks and register strides of 1, 2, 4 and 8 never fall in one bank.
+- Issue checks for every RVV 1.0 vtype and EMUL rule, eight tags in flight,
+  element-0 operands for reductions and scalar moves, and mask (EEW 1)
+  operands.
+- Chaining at element-group granularity: RAW, WAR and WAW against older
+  instructions, with a dependent read eligible in the cycle after its
+  producer's closing write is accepted.
+- Per-bank read arbitration with age priority and a 2 x NR wait bound, a
+  three-stage read path with a byte merge of queued writes, and data three
+  cycles after grant.
+- Per-bank write queues, byte enables under mask, tail and vstart (agnostic
+  treated as undisturbed), and a load transfer buffer of eight groups with a
+  per-tag ready vector and an entry kept for the oldest open load.
+- In-order commit, retire when committed and complete, and every protocol
+  error reported with its code.
+
+Not built yet (see known issues): the undo log with kill and fault rollback,
+and the cross-lane port. Their ports are present and held idle.
+
+## Builds
+
+| build | VLEN | lanes | banks | ELEN | read ports | write ports | undo words per lane | bank storage |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| large | 4,096 | 8 | 8 | 64 | 8 | 4 | 128 | flops, 32 x 64 per bank |
+| small | 256 | 2 | 4 | 64 | 5 | 2 | 32 | flops, 16 x 64 per bank |
+
+No stock ASAP7 register-file macro is 32 or 16 deep, so both shipped builds
+keep their banks in flops. The RAM wrapper uses the 64 x 64 and 128 x 64
+register-file macros where a bank is 64 or a multiple of 128 rows deep, as in
+the 16-lane, VLEN 8,192, four-bank test point. The file lists are
+`rtl/build_large.f` and `rtl/build_small.f`, and the three edge points used in
+testing are `rtl/edge_lane1.f`, `rtl/edge_wide.f` and `rtl/edge_elen32.f`.
+
+## Running
+
+`make ci` is the test command, and `.ci/run` installs what it needs and calls
+it. The targets are:
+
+| target | what it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the two builds and three edge points |
+| `make test` | the model self-test, every unit test and every top-level test in `dv/tb/tests.txt`, and the ISA simulator comparison |
+| `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
+| `make mutants` | the committed mutant table, each mutant against its test |
+| `make model` | the Murphi models of the rollback rules (outside CI) |
+
+The tool-specific commands and versions are in `tools/README.rst`.
+
+## Measured results
+
+All figures come from `make test` at seed 1 (the first seed of each run in
+`dv/tb/tests.txt`), on the run named in the last column.
+
+| figure | target | large | small | run |
+| --- | --- | --- | --- | --- |
+| bank-conflict stalls of read requests, random mix | at most 15% | 7.9% | 9.7% | `tb/random/<build>/1` |
+| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32 | at least 90% | 59.9% (missed) | 60.3% | `tb/chain_stream/<build>/1` |
+| eligible read granted within 2 x NR cycles | always | asserted | asserted | every run (bound checker) |
+| dependent reads granted in their first eligible cycle, random mix | | 81% | 83% | `tb/random/<build>/1` |
+| rollback within live entries / BANKS + 6 cycles | always | not built | not built | |
+
+The conflict rate is the sum of the conflict pulses over the sum of grant and
+conflict pulses. At the edge points the random mix gives 18.7% (one lane, two
+banks), 18.3% (16 lanes, four banks, eight read ports) and 5.9% (ELEN 32,
+three read ports). Register strides of 1, 2 and 4 read on all eight ports of
+the large build give no conflict, and a stride of 8 gives 15.8%
+(`tb/stride_conflict/large/1`).
+
+Synthesis and timing of the top level have not been run yet.
+
+## Verification
+
+Units with their own testbench are dvr_map, dvr_body, dvr_ram, dvr_rdarb,
+dvr_wrbuf and dvr_chain. The top-level testbench (`dv/tb/`) was written from
+the specification without reading the RTL. It drives behavioural ALU, FMA,
+mask, widening, reduction, load and store units with random latency and
+backpressure, and a scalar-core model that issues and commits. A C reference
+model (`dv/model/`) over DPI holds the architectural registers and checks every
+read response against program order. Bound checkers in `dv/checkers/` assert
+handshakes, arbitration priority and bounds, queue and buffer invariants, and
+that all lanes agree.
+
+Spike is not served by the package registries here, so the model's merge,
+vstart and fault-only-first rules are compared with the nearest served ISA
+simulator, QEMU's user-mode emulator with the V extension, on small RVV
+programs in `dv/tests/cases/isa/` (`dv/isa/run.sh`, part of `make test`).
+
+The design review findings and the tests that cover them are in
+`doc/design_review.rst`.
+
+## Known issues
+
+Each line is a missing feature, a missed target or a test listed in
+`dv/known_issues.txt`.
+
+- The undo log is not built. Kill and fault requests are never taken
+  (`s_kill_ready` stays low), rollback done never pulses, nothing is saved,
+  and ERR_UNDO and the issue stall on a full log are not implemented.
+  `tb/undo_stall/*` fails for this reason and is listed.
+- The cross-lane port is not built. `s_xl_ready` stays low and no response
+  is returned.
+- The chained-stream target is missed: the FMA read ports are granted in
+  59.9% of the cycles they request at the large build, against at least 90%.
+- The rollback target is not measured, since the undo log is not built.
+- Synthesis (`make synth`), place and route, line and branch coverage and the
+  formal proofs are not part of the flow yet.
+- The ISA simulator comparison runs at VLEN 256 and 128 only.

@@ -504,9 +504,10 @@ Requests that meet
 - Two reads of one bank in one cycle: one is granted, first a request that
   has waited NR cycles (longest wait first), then the oldest instruction,
   then the lower port number.
-- Two read requests of one operand in one cycle: both are granted and the
-  same group is returned twice, but the pointer moves once. A requester reads
-  an operand through one port at a time.
+- Two read requests of one operand and group in one cycle: they need the
+  same bank, so the lower port is granted first and the other request is
+  refused with ERR_ORDER once the pointer has moved. A requester reads an
+  operand through one port at a time.
 - A read request waiting on a hazard holds its port. A requester must not
   fill every port it owns with such requests while an older instruction's read
   waits for one of them, or the reads deadlock.

@@ -118,6 +118,11 @@ dvr_rdarb_chk      one grant per bank, priority order, 2 x NR bound,
                    response latency
 dvr_wrbuf_chk      queue bounds, one accept per bank, arrival order within a
                    (tag, group), candidate of the oldest tag, tag_busy
+dvr_chaining_chk   RAW eligibility recomputed from the slot state, so a read
+                   is eligible in the cycle after its producer's closing
+                   write is accepted, and an eligible read that is not
+                   granted lost its bank to an older, urgent or lower-port
+                   request
 dvr_lane_chk       bank rows in range, grants and accepts only on request
 dvr_ram_chk        no unknown address or enable, addresses in range
 =================  =========================================================

@@ -18,4 +18,5 @@ dv/checkers/dvr_chain_chk.sv
 dv/checkers/dvr_ram_chk.sv
 dv/checkers/dvr_rdarb_chk.sv
 dv/checkers/dvr_wrbuf_chk.sv
+dv/checkers/dvr_chaining_chk.sv
 dv/unit/top/tb_top_smoke.sv

@@ -96,7 +96,8 @@ All figures come from `make test` at seed 1 (the first seed of each run in
 | --- | --- | --- | --- | --- |
 | bank-conflict stalls of read requests, random mix | at most 15% | 7.9% | 9.7% | `tb/random/<build>/1` |
 | FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32 | at least 90% | 59.9% (missed) | 60.3% | `tb/chain_stream/<build>/1` |
-| eligible read granted within 2 x NR cycles | always | asserted | asserted | every run (bound checker) |
+| eligible read granted within 2 x NR cycles | always | asserted | asserted | every top-level run (bound checkers) |
+| dependent read granted within one cycle of its producer's write being accepted, unless an older request holds the bank | always | asserted | asserted | every top-level run (`dvr_chaining_chk`) |
 | dependent reads granted in their first eligible cycle, random mix | | 81% | 83% | `tb/random/<build>/1` |
 | rollback within live entries / BANKS + 6 cycles | always | not built | not built | |
 

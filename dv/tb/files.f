@@ -8,6 +8,7 @@ dv/checkers/dvr_ram_chk.sv
 dv/checkers/dvr_rdarb_chk.sv
 dv/checkers/dvr_wrbuf_chk.sv
 dv/checkers/dvr_chaining_chk.sv
+dv/checkers/dvr_formal_props.sv
 dv/tb/dvr_tb_pkg.sv
 dv/tb/tb.sv
 dv/model/dvr_model.c

@@ -1,0 +1,742 @@
+// Ordering, progress and ownership properties of the top, shared by the proofs and the simulations.
+module dvr_formal_props #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    s_iss_valid,
+    s_iss_ready,
+    s_iss_vl,
+    s_iss_vstart,
+    s_iss_vm,
+    s_iss_src_en,
+    s_iss_src_reg,
+    s_iss_src_eew,
+    s_iss_src_xlane,
+    s_iss_src_elem0,
+    s_iss_vd_en,
+    s_iss_vd_reg,
+    s_iss_vd_eew,
+    s_iss_vd_elem0,
+    s_cmt_valid,
+    s_cmt_tag,
+    s_rd_ready,
+    s_rd_tag,
+    s_rd_opnd,
+    s_rd_group,
+    m_rd_valid,
+    m_rd_err,
+    s_wr_tag,
+    s_wr_group,
+    s_wr_data,
+    s_wr_last,
+    s_ld_tag,
+    s_ld_group,
+    s_ld_data,
+    m_err_valid,
+    rd_req,
+    rd_drop,
+    wr_req,
+    wr_accept,
+    wr_be,
+    ld_push,
+    ld_be,
+    tb_accept,
+    tb_cand_tag,
+    tb_cand_group,
+    tb_cand_last
+);
+  `include "dvr_defs.vh"
+
+  localparam integer CODE_W = 3;
+  localparam integer ISS_SRCS = 3;
+  localparam integer LANE_BITS = 8 * LANE_BYTES;
+  localparam integer PTR_W = GRP_W + 1;
+  localparam integer WPR_W = (WPR > 1) ? $clog2(WPR) : 0;
+  localparam integer BANK_LOG = $clog2(BANKS);
+  localparam integer SKEW_SHIFT = (BANK_LOG > WPR_W) ? BANK_LOG - WPR_W : 0;
+  localparam integer LOG_DLEN = $clog2(DLEN);
+  localparam integer FULL_W = REG_W + WPR_W + PTR_W + 1;  // word address without wrap
+  localparam integer CNT_W = 4;
+  localparam integer WAIT_W = 4;
+  localparam integer PROGRESS_LIMIT = 2 * NR;
+
+  input logic clk;
+  input logic rst_n;
+  input logic s_iss_valid;
+  input logic s_iss_ready;
+  input logic [VL_W-1:0] s_iss_vl;
+  input logic [VL_W-1:0] s_iss_vstart;
+  input logic s_iss_vm;
+  input logic [ISS_SRCS-1:0] s_iss_src_en;
+  input logic [ISS_SRCS*REG_W-1:0] s_iss_src_reg;
+  input logic [ISS_SRCS*CODE_W-1:0] s_iss_src_eew;
+  input logic [ISS_SRCS-1:0] s_iss_src_xlane;
+  input logic [ISS_SRCS-1:0] s_iss_src_elem0;
+  input logic s_iss_vd_en;
+  input logic [REG_W-1:0] s_iss_vd_reg;
+  input logic [CODE_W-1:0] s_iss_vd_eew;
+  input logic s_iss_vd_elem0;
+  input logic s_cmt_valid;
+  input logic [TAG_W-1:0] s_cmt_tag;
+  input logic [NR-1:0] s_rd_ready;
+  input logic [NR*TAG_W-1:0] s_rd_tag;
+  input logic [NR*OPND_W-1:0] s_rd_opnd;
+  input logic [NR*GRP_W-1:0] s_rd_group;
+  input logic [NR-1:0] m_rd_valid;
+  input logic [NR-1:0] m_rd_err;
+  input logic [NW*TAG_W-1:0] s_wr_tag;
+  input logic [NW*GRP_W-1:0] s_wr_group;
+  input logic [NW*DLEN-1:0] s_wr_data;
+  input logic [NW-1:0] s_wr_last;
+  input logic [TAG_W-1:0] s_ld_tag;
+  input logic [GRP_W-1:0] s_ld_group;
+  input logic [DLEN-1:0] s_ld_data;
+  input logic [NSRC-1:0] m_err_valid;
+  input logic [NR-1:0] rd_req;
+  input logic [NR-1:0] rd_drop;
+  input logic [NW-1:0] wr_req;
+  input logic [NW-1:0] wr_accept;
+  input logic [NW*DBYTES-1:0] wr_be;
+  input logic ld_push;
+  input logic [DBYTES-1:0] ld_be;
+  input logic tb_accept;
+  input logic [TAG_W-1:0] tb_cand_tag;
+  input logic [GRP_W-1:0] tb_cand_group;
+  input logic tb_cand_last;
+
+  // DESIGN STATE
+  // Lane 0 stands for every lane, since the top checker holds them equal.
+  logic [NSLOT-1:0] valid_reg;
+  logic [NSLOT-1:0] committed_reg;
+  logic [TAG_W-1:0] expected_reg;
+  logic [NSLOT-1:0] retire;
+  logic [BANKS-1:0] bank_wr_en;
+  logic [BANKS*ROW_W-1:0] bank_wr_row;
+  logic [BANKS*LANE_BITS-1:0] bank_wr_data;
+  logic [BANKS*LANE_BYTES-1:0] bank_wr_be;
+  logic [LANE_BITS-1:0] tb_cand_data;
+  logic [LANE_BYTES-1:0] tb_cand_be;
+
+  assign valid_reg = u_chain.valid_reg;
+  assign committed_reg = u_chain.committed_reg;
+  assign expected_reg = u_chain.expected_reg;
+  assign retire = u_chain.retire;
+  assign bank_wr_en = g_lane[0].u_lane.bank_wr_en;
+  assign bank_wr_row = g_lane[0].u_lane.bank_wr_row;
+  assign bank_wr_data = g_lane[0].u_lane.bank_wr_data;
+  assign bank_wr_be = g_lane[0].u_lane.bank_wr_be;
+  assign tb_cand_data = g_lane[0].u_lane.u_wrbuf.tb_cand_data;
+  assign tb_cand_be = g_lane[0].u_lane.u_wrbuf.tb_cand_be;
+
+  // WATCHED WORD, OPERAND AND LOAD GROUP
+  // The proofs leave these free and constant, so a property shown for the
+  // watched one holds for all. Simulations draw them at every reset.
+  logic [WORD_W-1:0] watch_word;
+  logic [TAG_W-1:0] watch_tag;
+  logic [OPND_W-1:0] watch_opnd;
+  logic [TAG_W-1:0] watch_ld_tag;
+  logic [GRP_W-1:0] watch_ld_group;
+  logic pick_write;
+  logic pick_load;
+
+`ifdef FORMAL
+  assign watch_word = dvr_formal_top.watch_word;
+  assign watch_tag = dvr_formal_top.watch_tag;
+  assign watch_opnd = dvr_formal_top.watch_opnd;
+  assign watch_ld_tag = dvr_formal_top.watch_ld_tag;
+  assign watch_ld_group = dvr_formal_top.watch_ld_group;
+  assign pick_write = dvr_formal_top.pick_write;
+  assign pick_load = dvr_formal_top.pick_load;
+`else
+  // A private generator keeps the stimulus of the testbench unchanged
+  logic [31:0] lfsr_q = 32'h1;
+  logic [31:0] lfsr_next;
+
+  assign lfsr_next = {lfsr_q[30:0], lfsr_q[31] ^ lfsr_q[21] ^ lfsr_q[1] ^ lfsr_q[0]};
+
+  always @(posedge clk) begin
+    lfsr_q <= lfsr_next;
+    if (!rst_n) begin
+      watch_word <= WORD_W'(lfsr_q);
+      watch_tag <= TAG_W'(lfsr_q >> 8);
+      watch_opnd <= OPND_W'(lfsr_q >> 12);
+      watch_ld_tag <= TAG_W'(lfsr_q >> 16);
+      watch_ld_group <= GRP_W'(lfsr_q >> 20);
+    end
+    pick_write <= lfsr_q[3];
+    pick_load  <= lfsr_q[7];
+  end
+`endif
+
+  // MODEL FUNCTIONS
+  // Body ranges and the bank map are worked out from the specification,
+  // without the units that compute them in the design.
+  function automatic integer eew_log(input logic [CODE_W-1:0] eew);
+    eew_log = (eew == EEW_1) ? 0 : 3 + int'(eew[1:0]);
+  endfunction
+
+  function automatic integer body_lo(input logic [VL_W-1:0] vl, input logic [VL_W-1:0] vstart,
+                                     input logic [CODE_W-1:0] eew, input logic elem0);
+    if (elem0 || vstart >= vl) begin
+      body_lo = 0;
+    end else begin
+      body_lo = (int'(vstart) << eew_log(eew)) >> LOG_DLEN;
+    end
+  endfunction
+
+  function automatic integer body_hi(input logic [VL_W-1:0] vl, input logic [VL_W-1:0] vstart,
+                                     input logic [CODE_W-1:0] eew, input logic elem0,
+                                     input logic is_dest);
+    if (elem0) begin
+      body_hi = (!is_dest || vstart < vl) ? 1 : 0;
+    end else if (vstart >= vl) begin
+      body_hi = 0;
+    end else begin
+      body_hi = ((int'(vl) << eew_log(eew)) + DLEN - 1) >> LOG_DLEN;
+    end
+  endfunction
+
+  function automatic logic [BANK_W-1:0] map_bank(input logic [WORD_W-1:0] word);
+    logic [ REG_W-1:0] holder;
+    logic [BANK_W-1:0] skew;
+    holder = REG_W'(word >> WPR_W) >> SKEW_SHIFT;
+    skew   = '0;
+    for (int d = 0; d < REG_W; d += BANK_LOG) begin
+      skew = skew + BANK_W'(holder >> d);
+    end
+    map_bank = BANK_W'(word) + skew;
+  endfunction
+
+  function automatic logic [FULL_W-1:0] full_word(input logic [REG_W-1:0] base,
+                                                  input logic [GRP_W-1:0] group);
+    full_word = (FULL_W'(base) << WPR_W) + FULL_W'(group);
+  endfunction
+
+  // Any bank write that is not the watched word's row counts for nothing
+  logic [BANK_W-1:0] watch_bank;
+  logic [ ROW_W-1:0] watch_row;
+  logic [FULL_W-1:0] watch_full;
+
+  assign watch_bank = map_bank(watch_word);
+  assign watch_row  = ROW_W'(watch_word >> BANK_LOG);
+  assign watch_full = FULL_W'(watch_word);
+
+  // SHADOW STATE
+  logic [TAG_W-1:0] expected_q;
+  logic [NSLOT-1:0] inflight_q;
+  logic [NSLOT-1:0] committed_q;
+  logic [NSLOT-1:0] writes_q;  // destination body holds the watched word
+  logic [NSLOT-1:0] closed_q;  // watched word closed, or never written
+  logic [NSLOT-1:0] accepted_q;  // a write of the watched word accepted
+  logic [REG_W-1:0] vd_reg_q[NSLOT];
+  logic check_q;  // issue of the last cycle, its error shows now
+  logic [TAG_W-1:0] check_tag_q;
+  logic op_en_q;  // watched operand read through the read ports
+  logic [REG_W-1:0] op_base_q;
+  logic [PTR_W-1:0] op_next_q;
+  logic [PTR_W-1:0] op_hi_q;
+
+  // Age from the issue order, oldest first
+  function automatic logic [TAG_W-1:0] age_of(input logic [TAG_W-1:0] tag);
+    age_of = expected_q - TAG_W'(1) - tag;
+  endfunction
+
+  function automatic logic older(input logic [TAG_W-1:0] first, input logic [TAG_W-1:0] second);
+    older = age_of(first) > age_of(second);
+  endfunction
+
+  // ISSUE
+  logic iss_fire;
+  logic issue_bad;
+  logic [NSLOT-1:0] writes;
+  logic [NSLOT-1:0] closed;
+  logic op_en;
+  logic iss_writes;
+  logic iss_op_en;
+  logic [REG_W-1:0] iss_op_base;
+  integer iss_op_lo;
+  integer iss_op_hi;
+
+  assign iss_fire  = s_iss_valid && s_iss_ready;
+  assign issue_bad = check_q && m_err_valid[SRC_ISSUE];
+
+  always_comb begin
+    integer lo;
+    integer hi;
+    integer offset;
+    lo = body_lo(s_iss_vl, s_iss_vstart, s_iss_vd_eew, s_iss_vd_elem0);
+    hi = body_hi(s_iss_vl, s_iss_vstart, s_iss_vd_eew, s_iss_vd_elem0, 1'b1);
+    offset = int'(watch_word) - (int'(s_iss_vd_reg) << WPR_W);
+    iss_writes = s_iss_vd_en && offset >= lo && offset < hi;
+
+    if (watch_opnd == OPND_MASK) begin
+      iss_op_en   = !s_iss_vm;
+      iss_op_base = '0;
+      iss_op_lo   = body_lo(s_iss_vl, s_iss_vstart, EEW_1, 1'b0);
+      iss_op_hi   = body_hi(s_iss_vl, s_iss_vstart, EEW_1, 1'b0, 1'b0);
+    end else begin
+      iss_op_en = s_iss_src_en[watch_opnd] && !s_iss_src_xlane[watch_opnd];
+      iss_op_base = s_iss_src_reg[watch_opnd*REG_W+:REG_W];
+      iss_op_lo = body_lo(
+        s_iss_vl,
+        s_iss_vstart,
+        s_iss_src_eew[watch_opnd*CODE_W+:CODE_W],
+        s_iss_src_elem0[watch_opnd]
+      );
+      iss_op_hi = body_hi(
+        s_iss_vl,
+        s_iss_vstart,
+        s_iss_src_eew[watch_opnd*CODE_W+:CODE_W],
+        s_iss_src_elem0[watch_opnd],
+        1'b0
+      );
+    end
+  end
+
+  // A refused issue is known one cycle late, from its error report
+  always_comb begin
+    writes = writes_q;
+    closed = closed_q;
+    op_en  = op_en_q;
+    if (issue_bad) begin
+      writes[check_tag_q] = 1'b0;
+      closed[check_tag_q] = 1'b1;
+      if (check_tag_q == watch_tag) begin
+        op_en = 1'b0;
+      end
+    end
+  end
+
+  // WRITES ACCEPTED INTO THE BANK QUEUES
+  logic [NW-1:0] wr_take;
+  logic [NW-1:0] wr_hit;
+  logic [NW*BANK_W-1:0] wr_bank_model;
+  logic tb_hit;
+  logic [BANK_W-1:0] tb_bank_model;
+  logic [NSLOT-1:0] accept_now;
+  logic [NSLOT-1:0] close_now;
+  logic [CNT_W-1:0] hit_count;
+
+  always_comb begin
+    logic [ TAG_W-1:0] tag;
+    logic [FULL_W-1:0] full;
+    accept_now = '0;
+    close_now  = '0;
+    hit_count  = '0;
+    for (int p = 0; p < NW; p++) begin
+      tag = s_wr_tag[p*TAG_W+:TAG_W];
+      full = full_word(vd_reg_q[tag], s_wr_group[p*GRP_W+:GRP_W]);
+      wr_take[p] = wr_req[p] && wr_accept[p];
+      wr_hit[p] = wr_take[p] && full == watch_full;
+      wr_bank_model[p*BANK_W+:BANK_W] = map_bank(WORD_W'(full));
+      if (wr_hit[p]) begin
+        accept_now[tag] = 1'b1;
+        close_now[tag] = close_now[tag] | s_wr_last[p];
+        hit_count = hit_count + 1'b1;
+      end
+    end
+    full = full_word(vd_reg_q[tb_cand_tag], tb_cand_group);
+    tb_hit = tb_accept && full == watch_full;
+    tb_bank_model = map_bank(WORD_W'(full));
+    if (tb_hit) begin
+      accept_now[tb_cand_tag] = 1'b1;
+      close_now[tb_cand_tag] = close_now[tb_cand_tag] | tb_cand_last;
+      hit_count = hit_count + 1'b1;
+    end
+  end
+
+  // READS GRANTED
+  logic [NR-1:0] rd_take;
+  logic [NR-1:0] rd_watch;
+  logic [NR-1:0] rd_watch_hit;
+  logic [NR-1:0] rd_watch_order;
+
+  always_comb begin
+    logic [GRP_W-1:0] group;
+    for (int p = 0; p < NR; p++) begin
+      group = s_rd_group[p*GRP_W+:GRP_W];
+      rd_take[p] = rd_req[p] && s_rd_ready[p];
+      rd_watch[p] = rd_take[p] && s_rd_tag[p*TAG_W+:TAG_W] == watch_tag &&
+          s_rd_opnd[p*OPND_W+:OPND_W] == watch_opnd;
+      rd_watch_hit[p] = rd_watch[p] && full_word(op_base_q, group) == watch_full;
+      rd_watch_order[p] = op_en && PTR_W'(group) == op_next_q && PTR_W'(group) < op_hi_q;
+    end
+  end
+
+  // HAZARD VIOLATIONS
+  logic read_raw_bad;
+  logic read_war_bad;
+  logic write_waw_bad;
+  logic write_war_bad;
+  logic write_open_bad;
+  logic op_pending;
+
+  always_comb begin
+    logic [FULL_W-1:0] offset;
+    offset = watch_full - full_word(op_base_q, '0);
+    op_pending = inflight_q[watch_tag] && op_en && op_base_q <= REG_W'(watch_word >> WPR_W) &&
+        PTR_W'(offset) >= op_next_q && PTR_W'(offset) < op_hi_q && offset < FULL_W'(NGRP);
+
+    read_raw_bad = 1'b0;
+    read_war_bad = 1'b0;
+    if (|rd_watch_hit) begin
+      for (int s = 0; s < NSLOT; s++) begin
+        if (inflight_q[s] && older(TAG_W'(s), watch_tag) && writes[s] && !closed[s]) begin
+          read_raw_bad = 1'b1;
+        end
+        if (inflight_q[s] && older(watch_tag, TAG_W'(s)) && (accepted_q[s] || accept_now[s])) begin
+          read_war_bad = 1'b1;
+        end
+      end
+    end
+
+    write_waw_bad  = 1'b0;
+    write_war_bad  = 1'b0;
+    write_open_bad = 1'b0;
+    for (int a = 0; a < NSLOT; a++) begin
+      if (accept_now[a]) begin
+        for (int s = 0; s < NSLOT; s++) begin
+          if (inflight_q[s] && older(TAG_W'(s), TAG_W'(a)) && writes[s] && !closed[s]) begin
+            write_waw_bad = 1'b1;
+          end
+        end
+        if (op_pending && older(watch_tag, TAG_W'(a))) begin
+          write_war_bad = 1'b1;
+        end
+        if (!writes[a] || closed[a]) begin
+          write_open_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // COMMIT MODEL
+  logic commit_ok;
+
+  always_comb begin
+    commit_ok = s_cmt_valid && inflight_q[s_cmt_tag] && !committed_q[s_cmt_tag];
+    for (int s = 0; s < NSLOT; s++) begin
+      if (inflight_q[s] && !committed_q[s] && older(TAG_W'(s), s_cmt_tag)) begin
+        commit_ok = 1'b0;
+      end
+    end
+  end
+
+  // WATCHED QUEUE WRITE
+  // One write of the watched word is picked at random when it is accepted.
+  // The bank queue is first in first out, so it must be the bank write to
+  // that row that comes after the ones already queued for it.
+  logic bank_hit;
+  logic [CNT_W-1:0] queued_q;  // writes of the watched word accepted, not yet in the bank
+  logic write_valid_q;
+  logic [TAG_W-1:0] write_tag_q;
+  logic [CNT_W-1:0] write_ahead_q;
+  logic [CNT_W-1:0] write_age_q;
+  logic [LANE_BITS-1:0] write_data_q;
+  logic [LANE_BYTES-1:0] write_be_q;
+  logic write_pick;
+  logic [TAG_W-1:0] pick_tag;
+  logic [LANE_BITS-1:0] pick_data;
+  logic [LANE_BYTES-1:0] pick_be;
+  logic [LANE_BITS-1:0] bank_data;
+  logic [LANE_BYTES-1:0] bank_be;
+  logic [LANE_BITS-1:0] write_mask;
+
+  assign bank_hit = bank_wr_en[watch_bank] && bank_wr_row[watch_bank*ROW_W+:ROW_W] == watch_row;
+  assign bank_data = bank_wr_data[watch_bank*LANE_BITS+:LANE_BITS];
+  assign bank_be = bank_wr_be[watch_bank*LANE_BYTES+:LANE_BYTES];
+  assign write_pick = pick_write && !write_valid_q && (|wr_hit || tb_hit);
+
+  always_comb begin
+    pick_tag  = tb_cand_tag;
+    pick_data = tb_cand_data;
+    pick_be   = tb_cand_be;
+    for (int p = NW - 1; p >= 0; p--) begin
+      if (wr_hit[p]) begin
+        pick_tag  = s_wr_tag[p*TAG_W+:TAG_W];
+        pick_data = s_wr_data[p*DLEN+:LANE_BITS];
+        pick_be   = wr_be[p*DBYTES+:LANE_BYTES];
+      end
+    end
+    for (int k = 0; k < LANE_BYTES; k++) begin
+      write_mask[k*8+:8] = {8{write_be_q[k]}};
+    end
+  end
+
+  // WATCHED LOAD RETURN
+  // Returns of one (tag, group) leave the transfer buffer in arrival order.
+  logic load_push;
+  logic load_leave;
+  logic [CNT_W-1:0] held_q;  // returns of the watched group in the buffer
+  logic load_valid_q;
+  logic [CNT_W-1:0] load_ahead_q;
+  logic [LANE_BITS-1:0] load_data_q;
+  logic [LANE_BYTES-1:0] load_be_q;
+  logic load_pick;
+  logic [LANE_BITS-1:0] load_mask;
+
+  assign load_push  = ld_push && s_ld_tag == watch_ld_tag && s_ld_group == watch_ld_group;
+  assign load_leave = tb_accept && tb_cand_tag == watch_ld_tag && tb_cand_group == watch_ld_group;
+  assign load_pick  = pick_load && !load_valid_q && load_push;
+
+  always_comb begin
+    for (int k = 0; k < LANE_BYTES; k++) begin
+      load_mask[k*8+:8] = {8{load_be_q[k]}};
+    end
+  end
+
+  // READ RESPONSES AND WAITS
+  logic [NR-1:0] grant_d1_q;
+  logic [NR-1:0] grant_d2_q;
+  logic [NR-1:0] grant_d3_q;
+  logic [NR-1:0] drop_d1_q;
+  logic [NR-1:0] drop_d2_q;
+  logic [NR-1:0] drop_d3_q;
+  logic [NR*WAIT_W-1:0] wait_q;
+  logic [NR-1:0] rd_waiting;
+
+  assign rd_waiting = rd_req & ~s_rd_ready;
+
+  // SHADOW UPDATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expected_q <= '0;
+      inflight_q <= '0;
+      committed_q <= '0;
+      writes_q <= '0;
+      closed_q <= '1;
+      accepted_q <= '0;
+      check_q <= 1'b0;
+      op_en_q <= 1'b0;
+      queued_q <= '0;
+      write_valid_q <= 1'b0;
+      held_q <= '0;
+      load_valid_q <= 1'b0;
+      grant_d1_q <= '0;
+      grant_d2_q <= '0;
+      grant_d3_q <= '0;
+      drop_d1_q <= '0;
+      drop_d2_q <= '0;
+      drop_d3_q <= '0;
+      wait_q <= '0;
+    end else begin
+      // Slots
+      inflight_q <= inflight_q & ~retire;
+      if (commit_ok) begin
+        committed_q[s_cmt_tag] <= 1'b1;
+      end
+      writes_q   <= writes;
+      closed_q   <= closed | close_now;
+      accepted_q <= accepted_q | accept_now;
+      op_en_q    <= op_en;
+      check_q    <= iss_fire;
+      if (iss_fire) begin
+        expected_q <= expected_q + 1'b1;
+        check_tag_q <= expected_q;
+        inflight_q[expected_q] <= 1'b1;
+        committed_q[expected_q] <= 1'b0;
+        writes_q[expected_q] <= iss_writes;
+        closed_q[expected_q] <= !iss_writes;
+        accepted_q[expected_q] <= 1'b0;
+        vd_reg_q[expected_q] <= s_iss_vd_reg;
+        if (expected_q == watch_tag) begin
+          op_en_q   <= iss_op_en;
+          op_base_q <= iss_op_base;
+          op_next_q <= PTR_W'(iss_op_lo);
+          op_hi_q   <= PTR_W'(iss_op_hi);
+        end
+      end
+      if (|rd_watch) begin
+        op_next_q <= op_next_q + 1'b1;
+      end
+
+      // Watched queue write
+      queued_q <= queued_q + hit_count - CNT_W'(bank_hit);
+      if (write_pick) begin
+        write_valid_q <= 1'b1;
+        write_tag_q <= pick_tag;
+        write_ahead_q <= queued_q - CNT_W'(bank_hit);
+        write_age_q <= CNT_W'(1);
+        write_data_q <= pick_data;
+        write_be_q <= pick_be;
+      end else if (write_valid_q) begin
+        write_age_q <= write_age_q + 1'b1;
+        if (bank_hit) begin
+          if (write_ahead_q == '0) begin
+            write_valid_q <= 1'b0;
+          end
+          write_ahead_q <= write_ahead_q - 1'b1;
+        end
+      end
+
+      // Watched load return
+      held_q <= held_q + CNT_W'(load_push) - CNT_W'(load_leave);
+      if (load_pick) begin
+        load_valid_q <= 1'b1;
+        load_ahead_q <= held_q - CNT_W'(load_leave);
+        load_data_q  <= s_ld_data[LANE_BITS-1:0];
+        load_be_q    <= ld_be[LANE_BYTES-1:0];
+      end else if (load_valid_q && load_leave) begin
+        if (load_ahead_q == '0) begin
+          load_valid_q <= 1'b0;
+        end
+        load_ahead_q <= load_ahead_q - 1'b1;
+      end
+
+      // Responses and waits
+      grant_d1_q <= s_rd_ready;
+      grant_d2_q <= grant_d1_q;
+      grant_d3_q <= grant_d2_q;
+      drop_d1_q  <= rd_drop & s_rd_ready;
+      drop_d2_q  <= drop_d1_q;
+      drop_d3_q  <= drop_d2_q;
+      for (int p = 0; p < NR; p++) begin
+        if (!rd_waiting[p]) begin
+          wait_q[p*WAIT_W+:WAIT_W] <= '0;
+        end else if (wait_q[p*WAIT_W+:WAIT_W] != '1) begin
+          wait_q[p*WAIT_W+:WAIT_W] <= wait_q[p*WAIT_W+:WAIT_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // SLOT LIFE
+  logic retire_bad;
+
+  always_comb begin
+    retire_bad = 1'b0;
+    for (int t = 0; t < NSLOT; t++) begin
+      if (retire[t]) begin
+        if (!committed_q[t] || (writes[t] && !closed[t])) begin
+          retire_bad = 1'b1;
+        end
+        if (TAG_W'(t) == watch_tag && op_en && op_next_q < op_hi_q) begin
+          retire_bad = 1'b1;
+        end
+        if ((write_valid_q && write_tag_q == TAG_W'(t)) ||
+            (load_valid_q && watch_ld_tag == TAG_W'(t))) begin
+          retire_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // BANK OWNERSHIP
+  logic bank_shared;
+
+  always_comb begin
+    logic [CNT_W-1:0] takers;
+    bank_shared = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      takers = CNT_W'(tb_accept && tb_bank_model == BANK_W'(b));
+      for (int p = 0; p < NW; p++) begin
+        takers = takers + CNT_W'(wr_take[p] && wr_bank_model[p*BANK_W+:BANK_W] == BANK_W'(b));
+      end
+      if (takers > CNT_W'(1)) begin
+        bank_shared = 1'b1;
+      end
+    end
+  end
+
+  // HAZARDS
+  a_read_raw :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_raw_bad);
+  a_read_war :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_war_bad);
+  a_write_waw :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_waw_bad);
+  a_write_war :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_war_bad);
+  a_write_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !write_open_bad);
+
+  // ORDER AND DELIVERY
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_watch & ~rd_watch_order) == '0);
+  a_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_watch & (rd_watch - 1'b1)) == '0);
+  a_rd_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rd_valid == grant_d3_q && m_rd_err == drop_d3_q);
+  a_queue_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_hit || queued_q != '0);
+  a_queue_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_valid_q && bank_hit && write_ahead_q == '0) ||
+      (bank_be == write_be_q && ((bank_data ^ write_data_q) & write_mask) == '0));
+  a_queue_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !write_valid_q || write_age_q <= CNT_W'(WQ_DEPTH));
+  a_buffer_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) !load_leave || held_q != '0);
+  a_buffer_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(load_valid_q && load_leave && load_ahead_q == '0) ||
+      (tb_cand_be == load_be_q && ((tb_cand_data ^ load_data_q) & load_mask) == '0));
+
+  // PROGRESS
+  for (genvar p = 0; p < NR; p++) begin : g_progress
+    a_read_progress :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !rd_waiting[p] || wait_q[p*WAIT_W+:WAIT_W] < WAIT_W'(PROGRESS_LIMIT - 1));
+  end
+
+  // OWNERSHIP
+  a_bank_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_shared);
+  a_issue_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !iss_fire || !inflight_q[expected_q]);
+  a_retire_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !retire_bad);
+  a_slots_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expected_reg == expected_q && valid_reg == inflight_q &&
+      (committed_reg & valid_reg) == (committed_q & inflight_q));
+
+  // REACHED EVENTS
+  logic read_after_writer;
+  logic [NR-1:0] read_waited;
+
+  always_comb begin
+    for (int p = 0; p < NR; p++) begin
+      read_waited[p] = wait_q[p*WAIT_W+:WAIT_W] != '0;
+    end
+    read_after_writer = 1'b0;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (|rd_watch_hit && inflight_q[s] && older(TAG_W'(s), watch_tag) && writes[s]) begin
+        read_after_writer = 1'b1;
+      end
+    end
+  end
+
+  c_read_after_writer :
+  cover property (@(posedge clk) disable iff (!rst_n) read_after_writer);
+  c_write_banked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      write_valid_q && bank_hit && write_ahead_q == '0 && write_age_q > CNT_W'(1));
+  c_load_left :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_valid_q && load_leave && load_ahead_q == '0);
+  c_read_waited :
+  cover property (@(posedge clk) disable iff (!rst_n) |(rd_take & read_waited));
+
+endmodule
+
+bind dvr_top dvr_formal_props #(
+    .VLEN(VLEN),
+    .LANES(LANES),
+    .BANKS(BANKS),
+    .ELEN(ELEN),
+    .NR(NR),
+    .NW(NW),
+    .UNDO_DEPTH(UNDO_DEPTH),
+    .NREGS(NREGS)
+) u_formal_props (.*);

@@ -6,7 +6,7 @@ LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilato
 
 export BUILD
 
-.PHONY: all lint test isa model elab mutants mutants-draw ci clean FORCE
+.PHONY: all lint test isa model formal elab mutants mutants-draw ci clean FORCE
 
 all: ci
 
@@ -48,6 +48,9 @@ isa:
 
 model:
 	sh dv/murphi/run.sh --counterexamples
+
+formal:
+	bash dv/formal/run.sh
 
 mutants:
 	python3 dv/mutants/run.py

@@ -135,5 +135,10 @@ Other checks
   as equivalent, with the reason in the table.
 - ``make model`` runs the Murphi models of the speculation and rollback rules
   (``dv/murphi/``). Each model says at its top what it leaves out.
-- Line and branch coverage and the formal proofs are not yet part of the
-  flow.
+- ``make formal`` runs six SymbiYosys tasks at one lane, two banks and four
+  registers (``dv/formal/``). Read order and the 2 x NR progress bound are
+  proved. Hazard ordering, write queue order, transfer buffer order and
+  ownership are bounded checks to depth 10 from reset. The same properties
+  run in simulation from ``dv/checkers/dvr_formal_props.sv``. The proofs are
+  not yet in CI.
+- Line and branch coverage is not yet part of the flow.

@@ -84,6 +84,7 @@ it. The targets are:
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the committed mutant table, each mutant against its test |
 | `make model` | the Murphi models of the rollback rules (outside CI) |
+| `make formal` | the SymbiYosys proofs at one lane, two banks and four registers (outside CI for now) |
 
 The tool-specific commands and versions are in `tools/README.rst`.
 
@@ -127,6 +128,15 @@ vstart and fault-only-first rules are compared with the nearest served ISA
 simulator, QEMU's user-mode emulator with the V extension, on small RVV
 programs in `dv/tests/cases/isa/` (`dv/isa/run.sh`, part of `make test`).
 
+SymbiYosys proves at one lane, two banks and four registers (`make formal`)
+that reads of an operand are granted in group order with exactly one response
+each, and that an eligible read is granted within 2 x NR cycles. The hazard
+ordering (no read sees a group before its producer's write or after a younger
+writer's write), the write queue order, the transfer buffer order and the
+ownership rules are checked to a depth of 10 cycles from reset only, because
+induction did not close on them. The same properties run as concurrent
+assertions in every top-level simulation (`dv/checkers/dvr_formal_props.sv`).
+
 The design review findings and the tests that cover them are in
 `doc/design_review.rst`.
 
@@ -144,6 +154,10 @@ Each line is a missing feature, a missed target or a test listed in
 - The chained-stream target is missed: the FMA read ports are granted in
   59.9% of the cycles they request at the large build, against at least 90%.
 - The rollback target is not measured, since the undo log is not built.
-- Synthesis (`make synth`), place and route, line and branch coverage and the
-  formal proofs are not part of the flow yet.
+- Synthesis (`make synth`), place and route, and line and branch coverage are
+  not part of the flow yet. The formal proofs run by `make formal` but not in
+  CI, and four of the six are bounded at depth 10 (see below).
 - The ISA simulator comparison runs at VLEN 256 and 128 only.
+- Every simulation so far ran in Verilator. The testbench and the concurrent
+  assertions have not yet been run in the team's simulator (see
+  `tools/README.rst`).

@@ -121,8 +121,9 @@ code  name          cause
                     cross-lane request after the one with last
 13    ERR_CLOSED    a write to a closed group, or a load return for a
                     group whose closing return was already taken
-14    ERR_KILL      a kill of a tag not in flight or already committed, or
-                    a fault of a tag that is not the oldest uncommitted one
+14    ERR_KILL      a kill of a tag not in flight, already committed or
+                    issued without the speculative flag, or a fault of a
+                    tag that is not the oldest uncommitted one
 15    ERR_COMMIT    a commit of any tag but the oldest uncommitted one, or a
                     commit and a kill of the same tag in one cycle
 ====  ============  ==================================================
@@ -245,9 +246,11 @@ shares a write port between several instructions must offer the oldest
 result it holds, or replace a refused offer with an older one, because a
 younger write can wait on an older write to the same register.
 
-``m_ld_tag_ready`` depends on no input of the same cycle. Bit t is high when tag t is in
-flight and the transfer buffer has two free entries or more, or exactly one
-free entry and t is the oldest tag that still has open destination groups.
+``m_ld_tag_ready`` depends on no input of the same cycle. Bit t is high when
+tag t is in flight and the transfer buffer has more free entries than there
+are open instructions older than t. An open instruction is one in flight with
+a destination group not yet closed. Each older open instruction thus keeps one
+entry, and the oldest open instruction can always take the last one.
 ``s_ld_ready`` is ``m_ld_tag_ready[s_ld_tag]``, or 1 for a return that is
 refused with an error.
 
@@ -383,9 +386,12 @@ expanded at the destination EEW:
   treated as undisturbed.
 
 The load port fills a transfer buffer of eight groups, so load returns never
-take a write port. Returns leave the buffer as their bank and hazards allow,
-and returns of one (tag, group) leave in arrival order. The last free entry
-is kept for the oldest tag that still has open destination groups.
+take a write port. Returns leave the buffer in any order as their banks and
+hazards allow, so a return held by WAW or WAR never holds back another. At
+most one return leaves per bank and cycle, oldest tag first, and returns of
+one (tag, group) leave in arrival order. A return can leave two cycles after
+its handshake at the earliest, because its hazard flag is computed a cycle
+ahead. Which tags the buffer takes is given under the load port above.
 
 Commit and retire
 ~~~~~~~~~~~~~~~~~
@@ -436,9 +442,16 @@ drain ends.
   value over an older one.
 - A fault frees at once T's undo entries of groups that lie wholly below
   element i, since those bytes are now permanent.
-- Only speculative instructions save old values. A fault of a non-speculative
-  instruction keeps all its writes, so its load unit must not write elements
-  at or above an element that may still fault.
+- Only speculative instructions save old values, so only they can be killed
+  or take a fault. A kill or a fault of a tag issued without the speculative
+  flag is ERR_KILL and changes nothing. The issuer therefore sends every
+  instruction that can fault or be killed with the flag, even when every
+  older instruction has committed, so that a fault restores the elements at
+  and above i.
+- An instruction refused with ERR_UNDO (a destination that no sub-log can
+  ever hold) is killed and resent without the flag once every older
+  instruction has committed. Only for such an instruction does the load unit
+  hold back writes at or above an element that may still fault.
 - A commit and a kill of the same tag in one cycle is ERR_COMMIT, and the
   kill proceeds.
 - Rollback done comes within (live undo entries of the lane / BANKS) + 6
@@ -482,6 +495,7 @@ group not the operand's next group             ERR_ORDER    read
 request after the one with last                ERR_ORDER    cross-lane
 write to a closed group                        ERR_CLOSED   write, load
 tag not in flight or committed                 ERR_KILL     kill
+tag issued without the speculative flag        ERR_KILL     kill
 fault of a tag not the oldest uncommitted      ERR_KILL     kill
 commit of a tag not the oldest uncommitted     ERR_COMMIT   commit
 commit and kill of one tag in one cycle        ERR_COMMIT   commit

@@ -294,6 +294,33 @@ kill port, 3 the load port and 4 + p write port p. An issue error carries the
 expected tag, and other errors carry the tag of the request. The block has no
 software-visible registers.
 
+Port timing
+~~~~~~~~~~~
+
+Every port is synchronous to ``clk``. The timing budget below is part of the
+port contract, and the synthesis constraints use exactly these figures. The
+clock period is 2,604 ps (384 MHz).
+
+==========================================  ==============================
+signal                                      budget
+==========================================  ==============================
+request inputs (valid, tag, payload)        valid at most 1,042 ps (40 %)
+                                            after the clock edge, held at
+                                            least 50 ps after it
+ready outputs and ``m_ld_tag_ready``        valid at least 1,042 ps (40 %)
+                                            before the next clock edge
+responses, rollback done, errors, events    valid at least 1,042 ps before
+                                            the next clock edge, held at
+                                            least 50 ps after the edge
+==========================================  ==============================
+
+A ready that depends on the request of the same cycle (the read, write and
+load ports) thus has 520 ps from input to output, less clock uncertainty.
+Requesters are expected to drive requests from flops. The block computes read
+eligibility and bank maps a cycle ahead, so the read port path holds only an
+operand select, the error checks and the bank arbitration. ``rst_n`` is not
+timed before placement.
+
 Instruction life
 ----------------
 

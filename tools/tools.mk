@@ -12,3 +12,28 @@ elab:
 
 $(BUILD)/logs/elab/%.result: FORCE
 	$(call check,elab/$*,$(SYNTH_LINT) -f rtl/build_$*.f)
+
+# SYNTHESIS
+# Slow-corner libraries and barred cells as the flow's ASAP7 configuration lists them
+SYNTH_PLATFORM = $(FLOW_HOME)/platforms/asap7
+platform_setting = $(shell MAKEFLAGS= make -s --no-print-directory PLATFORM_DIR=$(SYNTH_PLATFORM) \
+  -f $(SYNTH_PLATFORM)/config.mk --eval 'show-setting: ; @echo $$($(1))' show-setting)
+
+SYNTH_ROOT ?= .
+SYNTH_LIST ?= rtl/build_large.f
+SYNTH_SDC ?= syn/dvr_top.sdc
+SYNTH_KEEP ?= dvr_chain dvr_lane dvr_rdarb dvr_wrbuf dvr_bank
+SYNTH_THREADS ?= 2
+SYNTH_DIR = $(BUILD)/synth
+
+define SYNTH_RUN
+@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+@echo "synthesis of $(SYNTH_LIST), log $(SYNTH_DIR)/synth.log"
+@start=$$(date +%s); \
+gatesyn tools/synth.tcl root=$(SYNTH_ROOT) list=$(SYNTH_LIST) sdc=$(SYNTH_SDC) out=$(SYNTH_DIR) \
+  top=dvr_top reset=rst_n "keep=$(SYNTH_KEEP)" threads=$(SYNTH_THREADS) \
+  "libs=$(call platform_setting,WC_NLDM_LIB_FILES)" 'dont_use=$(call platform_setting,DONT_USE_CELLS)' \
+  > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E '^(ERROR|Error)' $(SYNTH_DIR)/synth.log; exit 1; }; \
+python3 tools/synth_summary.py $(SYNTH_DIR) --netlist $(SYNTH_DIR)/dvr_top.v \
+  --seconds $$(($$(date +%s) - start)) $(if $(strip $(SYNTH_KEEP)),,--flat)
+endef

@@ -1,0 +1,204 @@
+# ARGUMENTS
+foreach word $argv {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
+    error "argument not of the form key=value: $word"
+  }
+  set arg($key) $value
+}
+foreach key {root list sdc out top reset keep libs dont_use threads} {
+  if {![info exists arg($key)] || ([string trim $arg($key)] eq "" && $key ne "keep")} {
+    error "missing argument $key"
+  }
+}
+set flat [expr {[llength $arg(keep)] == 0}]
+set out [file normalize $arg(out)]
+set sdc [file normalize $arg(sdc)]
+cd $arg(root)
+
+# FILE LIST
+# The reader takes no file lists, so nested lists, include folders, parameters and sources
+# are picked out here.
+proc read_list {path} {
+  global sources includes params
+  set fh [open $path]
+  set text [read $fh]
+  close $fh
+  regsub -all -line {//.*$} $text "" text
+  set words [regexp -all -inline {\S+} $text]
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    if {$word eq "-f"} {
+      incr i
+      read_list [lindex $words $i]
+    } elseif {[regexp {^\+incdir\+(.+)$} $word -> dirs]} {
+      foreach dir [split [string trimright $dirs +] +] {
+        lappend includes $dir
+      }
+    } elseif {[regexp {^-G([A-Za-z_][A-Za-z0-9_]*=.+)$} $word -> param]} {
+      lappend params $param
+    } elseif {[string index $word 0] eq "-" || [string index $word 0] eq "+"} {
+      error "$path: option not understood: $word"
+    } else {
+      if {![file isfile $word]} {
+        error "$path: no such source: $word"
+      }
+      lappend sources $word
+    }
+  }
+}
+
+set sources {}
+set includes {}
+set params {}
+read_list $arg(list)
+if {[llength $sources] == 0} {
+  error "$arg(list): no sources"
+}
+
+# LIBRARIES
+foreach lib $arg(libs) {
+  if {![file isfile $lib]} {
+    error "no such library: $lib"
+  }
+  read_liberty $lib
+}
+set_dont_use $arg(dont_use)
+set_thread_count $arg(threads)
+
+# DESIGN
+set read_args [list -top $arg(top) -language 1364-2005]
+foreach dir $includes {
+  lappend read_args -include $dir
+}
+foreach param $params {
+  lappend read_args -parameter $param
+}
+read_rtl {*}$read_args {*}$sources
+
+# Kept units name every cell after its unit in the reports. A flat build keeps only the
+# register names, with the same separators.
+if {$flat} {
+  set_flatten_separator /
+} else {
+  set_keep_hierarchy -in_place {*}$arg(keep)
+}
+set_design_rules -same_polarity
+set_reset_inputs $arg(reset)
+read_sdc $sdc
+
+synthesize
+write_netlist $out/$arg(top).v
+
+# REPORTS
+proc section {file title} {
+  set fh [open $file a]
+  puts $fh "\n== $title"
+  close $fh
+}
+
+proc cells_of {pattern} {
+  set cells [get_cells -quiet $pattern]
+  if {[llength $cells] == 0} {
+    error "no cells match $pattern"
+  }
+  return $cells
+}
+
+# Cells of a level itself, without those of the modules below it
+proc own_cells_of {prefix pattern} {
+  set cells {}
+  foreach cell [cells_of $pattern] {
+    set name [string map {\\ ""} [get_full_name $cell]]
+    if {[regexp "^${prefix}\[^/\]*\$" $name]} {
+      lappend cells $cell
+    }
+  }
+  return $cells
+}
+
+report_results > $out/results.rpt
+report_design_area > $out/area.rpt
+report_cell_usage > $out/cells.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_checks -path_count 500 -digits 1 > $out/worst.rpt
+report_checks -slack_max 0 -format end -path_count 100000000 -digits 1 > $out/failing.rpt
+
+# Worst path through each unit and worst path ending in it
+proc report_units {file} {
+  set registers [dict create]
+  foreach cell [all_registers -cells] {
+    dict set registers [get_full_name $cell] 1
+  }
+  file delete $file
+  foreach {unit cells} [list \
+      chain [cells_of {u_chain/*}] \
+      rdarb [cells_of {g_lane[*].u_lane/u_rdarb/*}] \
+      wrbuf [cells_of {g_lane[*].u_lane/u_wrbuf/*}] \
+      bank [cells_of {g_lane[*].u_lane/g_bank[*].u_bank/*}] \
+      lane [own_cells_of {g_lane\[[0-9]+\]\.u_lane/} {g_lane[*].u_lane/*}] \
+      top [own_cells_of {} {*}]] {
+    set ends {}
+    foreach cell $cells {
+      if {[dict exists $registers [get_full_name $cell]]} {
+        lappend ends $cell
+      }
+    }
+    section $file "$unit through [llength $cells] cells"
+    if {[llength $cells] > 0} {
+      report_checks -through $cells -digits 1 >> $file
+    }
+    section $file "$unit ending [llength $ends] registers"
+    if {[llength $ends] > 0} {
+      report_checks -to $ends -digits 1 >> $file
+    }
+  }
+}
+
+if {!$flat} {
+  report_units $out/units.rpt
+}
+
+# Worst path of each kind
+set inputs [delete_from_list [all_inputs] [get_ports "clk $arg(reset)"]]
+set outputs [all_outputs]
+set reg_starts [all_registers -clock_pins]
+set reg_ends [all_registers -data_pins]
+set file $out/kinds.rpt
+file delete $file
+foreach {kind from to} [list \
+    in_to_out $inputs $outputs \
+    in_to_reg $inputs $reg_ends \
+    reg_to_out $reg_starts $outputs \
+    reg_to_reg $reg_starts $reg_ends] {
+  section $file $kind
+  report_checks -from $from -to $to -digits 1 >> $file
+}
+
+# Paths named in the port budgets
+proc ports_of {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    set found [get_ports -quiet $pattern]
+    if {[llength $found] == 0} {
+      error "no port matches $pattern"
+    }
+    set ports [concat $ports $found]
+  }
+  return $ports
+}
+set file $out/ports.rpt
+file delete $file
+foreach {name from to} {
+  read_ready {s_rd_valid s_rd_tag s_rd_opnd s_rd_group} {s_rd_ready}
+  write_ready {s_wr_valid s_wr_tag s_wr_group s_wr_elem_en s_wr_last} {s_wr_ready}
+  load_ready {s_ld_valid s_ld_tag s_ld_group s_ld_elem_en s_ld_last} {s_ld_ready}
+} {
+  section $file $name
+  report_checks -from [ports_of $from] -to [ports_of $to] -digits 1 >> $file
+}
+section $file write_queue
+set write_inputs [ports_of {s_wr_valid s_wr_tag s_wr_group s_wr_elem_en s_wr_last}]
+report_checks -from $write_inputs -to [cells_of {g_lane[*].u_lane/u_wrbuf/wq_*}] -digits 1 >> $file
+section $file head_to_buffer
+report_checks -from [cells_of {u_chain/head_reg*}] -to [cells_of {g_lane[*].u_lane/u_wrbuf/*_reg*}] \
+  -digits 1 >> $file

@@ -6,7 +6,7 @@ LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilato
 
 export BUILD
 
-.PHONY: all lint test isa model formal elab mutants mutants-draw ci clean FORCE
+.PHONY: all lint test isa model formal elab mutants mutants-draw synth ci clean FORCE
 
 all: ci
 
@@ -57,6 +57,10 @@ mutants:
 
 mutants-draw:
 	python3 dv/mutants/draw.py
+
+# SYNTHESIS
+synth:
+	$(SYNTH_RUN)
 
 # CI
 ci:

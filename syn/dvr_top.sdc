@@ -9,7 +9,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # The reset is unbuffered before placement, so only data pins are timed.
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk rst_n}]]
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $output_max [all_outputs]

@@ -26,6 +26,7 @@ localparam integer WQ_DEPTH = 4;  // bank write queue entries
 localparam integer TB_DEPTH = 8;  // load transfer buffer entries
 localparam integer NSUB = (BANKS < UNDO_DEPTH) ? BANKS : UNDO_DEPTH;
 localparam integer SUB_DEPTH = UNDO_DEPTH / NSUB;
+localparam integer UNDO_CNT_W = ((GRP_W > $clog2(SUB_DEPTH)) ? GRP_W : $clog2(SUB_DEPTH)) + 1;
 
 // OPERAND SELECT
 localparam [1:0] OPND_VS1 = 2'd0;
@@ -86,3 +87,4 @@ localparam integer NSRC = SRC_WRITE + NW;
 // LATENCIES
 localparam integer RD_LATENCY = 3;
 localparam integer XL_LATENCY = 4;
+localparam integer RB_LATENCY = 2;  // kill handshake to rollback done

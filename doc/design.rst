@@ -41,14 +41,20 @@ dvr_chain   1                         issue checks, eight slots, hazards, age,
                                       write byte enables, commit, retire, errors
 dvr_body    5 in dvr_chain            one operand's EMUL, checks and body range
 dvr_map     in dvr_chain              (register, group) to (word, bank, row)
-dvr_hazard  NR + NW + 1 in dvr_chain  one word against every older slot: open
+dvr_hazard  NW + 8 in dvr_chain       one word against every older slot: open
                                       destination groups and readers ahead
+dvr_ready   1 in dvr_chain            next-cycle RAW readiness of every read
+                                      operand
+dvr_tbflag  1 in dvr_chain            WAW and WAR flags of the transfer buffer
+                                      entries, from flops
 dvr_byteen  NW + 1 in dvr_chain       byte enables of one destination group
 dvr_lane    LANES                     structural slice
 dvr_rdarb   1 per lane                read arbitration, bank read, bypass merge,
                                       port alignment
 dvr_wrbuf   1 per lane                bank write queues, load transfer buffer,
                                       bank write, bypass overlay
+dvr_undo    1 per lane                undo log: saves, reservations, rollback
+                                      marking, restore drain
 dvr_bank    BANKS per lane            1R1W bank with byte enables
 dvr_ram     1 per bank                RAM wrapper, flops or a register-file macro
 ==========  ========================  =============================================
@@ -71,9 +77,24 @@ Read path
 ``dvr_chain`` looks up each read request's slot and operand in the same
 cycle. Each operand keeps its next group's word address, bank and row in
 flops, and the group after it, so no address arithmetic sits in the
-arbitration path. RAW is evaluated on the current closed bitmaps, which
-already hold every write accepted in an earlier cycle, so a read becomes
-eligible in the cycle after its producer's closing write is accepted.
+arbitration path. The operand's RAW state is a flop as well, so the port path
+holds only the operand select, the protocol checks and the bank arbitration.
+
+``dvr_ready`` computes that flop a cycle ahead for every operand, twice: for
+the current group, used when the operand is not granted, and for the group
+after it, used on a grant. An issued operand is checked against every slot in
+flight. The check runs on the closed bitmaps and also takes the closing
+writes accepted in the same cycle, from the write ports and the transfer
+buffer, so a dependent read is eligible in the cycle after its producer's
+closing write is accepted.
+
+The accepts are the late inputs, because they come from the bank picks of
+``dvr_wrbuf``. We therefore work out from flops, for every older slot, whether
+it still has the word in an open group, and compare the word of each closing
+writer with the reader's word in parallel. The accept enters only the last
+AND-OR, after which a 2:1 select by the read grant feeds the flop. A word
+compare is enough because a closing write of slot s matches the reader's word
+exactly when it closes the group of s that holds that word.
 
 ``dvr_rdarb`` runs three stages:
 
@@ -99,16 +120,35 @@ Write path
 errors, WAW and WAR against older slots. It computes the byte enables from
 the element enables and the body range at the destination EEW, and the word's
 bank and row. ``dvr_wrbuf`` accepts, per bank, the lowest-rank request among
-the write ports that are clear of hazards and the transfer buffer's candidate,
-when the bank queue has room. Lane 0's accepts are the write-port readies.
+the write ports that are clear of hazards and the transfer buffer's nominee
+for that bank, when the bank queue has room. Lane 0's accepts are the
+write-port readies.
 
-The load port writes the transfer buffer (eight entries). Each cycle the
-buffer offers one candidate, the earliest-arrived entry of the oldest tag it
-holds, to ``dvr_chain`` for the hazard check and to its bank's pick. The
-candidate is accepted like a write-port write. Picking the oldest tag first is
-what keeps the reserved last entry useful (design review finding R1), and
-picking in arrival order within a tag keeps partial returns of one group in
-order (R5).
+The load port writes the transfer buffer (eight entries). A return takes the
+lowest free entry and stays there until its bank queue accepts it. Returns
+leave in any order their banks and hazards allow, so a return held by WAW or
+WAR does not hold back the others.
+
+- ``dvr_chain`` sends one hazard flag per entry (``tb_clear``) from a flop. It
+  is computed from the previous cycle's state, which is safe because hazards
+  against older instructions only clear. A return being pushed is checked on
+  its way in, from the load port's tag and group. The buffer thus stays off
+  the write-accept path, and a return leaves in the cycle after its push at
+  the earliest.
+- An entry is eligible when its flag is set and no return of the same (tag,
+  group) that arrived earlier is still held. This keeps partial returns of one
+  group in order (design review finding R5).
+- Each bank nominates one eligible entry that maps to it, the oldest tag
+  present first and then the earliest arrival. Picking the oldest tag first is
+  what keeps the entries reserved for older open loads useful (R1).
+- The nominee competes for its bank with the write ports and loses every age
+  tie. Up to one return per bank leaves in a cycle.
+
+Two 8 x 8 bit matrices hold the order. ``tb_before`` records arrival order
+over all entries and ``tb_ahead`` records it only between entries of one tag
+and group. Both are written at the push. The oldest tag of a bank is found
+with a tag-order matrix that depends on ``head_tag`` alone, so the late
+inputs of the bank pick are only the write-port requests and their ranks.
 
 Each bank queue holds four entries. Its head writes the bank every cycle it is
 not empty.
@@ -231,13 +271,14 @@ ld_row                out   ROW_W
 ld_be                 out   DBYTES
 ld_tag_ready          out   8                top's m_ld_tag_ready
 tb_free               in    4                lane 0's free buffer entries, 0 to 8
-tb_cand_valid         in    1                lane 0's buffer candidate
-tb_cand_tag           in    3
-tb_cand_group         in    GRP_W
-tb_cand_last          in    1
-tb_cand_ok            out   1                candidate in flight, hazards clear
-tb_cand_age           out   3
-tb_accept             in    1                lane 0 accepted the candidate
+tb_valid              in    8                lane 0's buffer entries
+tb_alloc              in    8
+tb_tag                in    8 x 3
+tb_group              in    8 x GRP_W
+tb_last               in    8
+tb_clear              out   8                entry in flight with WAW and WAR
+                                             clear, from flops
+tb_leave              in    8                lane 0's entries leaving
 tag_busy              in    8                lane 0 holds a write of the tag
 head_tag              out   3                oldest tag in flight
 err_valid             out   NSRC             top's m_err_valid
@@ -252,6 +293,13 @@ perf_drain            out   1
 low. ``ld_push`` is ``ld_valid & ld_tag_ready[ld_tag]`` for a return with no
 error. The top drives ``s_wr_ready = wr_accept | wr_drop`` and
 ``s_ld_ready = ld_push | ld_drop``.
+
+``tb_clear[e]`` is set in the cycle after entry e held a return of a tag in
+flight, clear of WAW and WAR, and was not leaving, or was written by a push
+whose tag was in flight and clear of WAW and WAR.
+Every entry that leaves with ``tb_last`` set closes its group, and several
+can leave in one cycle. The slot flags, closed bitmaps, operand pointers and
+RAW flops are reset, while register numbers, maps and body bounds are not.
 
 dvr_rdarb
 ~~~~~~~~~
@@ -305,14 +353,14 @@ ld_row                in    ROW_W
 ld_be                 in    8
 ld_data               in    64
 tb_free               out   4                free entries, from flops
-tb_cand_valid         out   1                candidate, from flops
-tb_cand_tag           out   3
-tb_cand_group         out   GRP_W
-tb_cand_last          out   1
+tb_valid              out   8                entry holds a return
+tb_alloc              out   8                entry written by this cycle's push
+tb_tag                out   8 x 3            tag of each entry
+tb_group              out   8 x GRP_W        destination group of each entry
+tb_last               out   8                entry closes its group
 head_tag              in    3                oldest tag in flight, from dvr_chain
-tb_cand_ok            in    1                from dvr_chain
-tb_cand_age           in    3
-tb_accept             out   1
+tb_clear              in    8                hazard flags, flops in dvr_chain
+tb_leave              out   8                entries accepted into a bank queue
 tag_busy              out   8                a queue or buffer entry of the tag
 bank_wr_en            out   BANKS
 bank_wr_row           out   BANKS x ROW_W
@@ -323,9 +371,11 @@ byp_data              out   BANKS x 64       queued bytes of that row
 byp_be                out   BANKS x 8
 ====================  ====  ===============  ====================================
 
-``tag_busy`` and ``tb_cand_*`` depend only on flops. An accepted write enters
+``tag_busy``, ``tb_valid``, ``tb_tag``, ``tb_group`` and ``tb_last`` depend
+only on flops, and ``tb_alloc`` only on ``ld_push`` and flops. ``tb_leave``
+depends on the write-port requests of the same cycle. An accepted write enters
 its bank queue at the end of the cycle and a pushed return enters the buffer
-at the end of the cycle.
+at the end of the cycle. Several entries can leave in one cycle, one per bank.
 
 dvr_lane
 ~~~~~~~~
@@ -335,3 +385,129 @@ Structural. It takes the broadcast control inputs of ``dvr_rdarb`` and
 own 64-bit slice of every data bus, and returns the outputs of both units.
 Banks are instances ``g_bank[b].u_bank`` and units are ``u_rdarb`` and
 ``u_wrbuf``. The top names lanes ``g_lane[l].u_lane``.
+
+dvr_undo
+~~~~~~~~
+
+One undo log per lane keeps the old words that speculative writes overwrite
+and writes them back after a kill or a fault. It has NSUB sub-logs of
+SUB_DEPTH entries, and bank b saves into sub-log b mod NSUB. The old word of
+an entry is kept in the sub-log's ``dvr_ram`` (SUB_DEPTH x 64, one read and
+one write port, two rows when SUB_DEPTH is 1). The tag, bank, row, destination
+group J and state of every entry are flops, so each lookup below is a compare
+of all entries in parallel. An entry is free, live or restore-pending, and a
+free one is taken from the bitmap, lowest index first. All lanes take the same
+control inputs and keep the same entries. Only the saved words and the restore
+byte enables differ. The unit is not yet instanced in ``dvr_lane``.
+
+With every speculative issue that has a destination, the scoreboard sends the
+number of body groups whose bank falls in each sub-log (``reserve_need``).
+``reserve_over`` is high when one count exceeds SUB_DEPTH, which is ERR_UNDO,
+and ``reserve_fit`` when every count fits the room of its sub-log. At the
+handshake (``reserve_take``) the counts are kept per tag and sub-log, and the
+tag is open until its commit or rollback. A save that lands live turns one
+reserved entry into a live one, and commit, kill and fault release the rest.
+The room of a sub-log is SUB_DEPTH less its live and pending entries, its
+reservations and a rolled-back save on its way. It is registered, so an entry
+freed in one cycle shows in the room two cycles later, while a reservation
+made in one cycle is already counted in the next. The room is therefore a
+lower bound, and a save never waits for space.
+
+A queue head whose write needs a save raises ``save_req`` with its tag, row
+and group. We grant one save per sub-log and cycle, and banks that share a
+sub-log take turns. No save is granted to a row with a restore pending, or to
+a bank that is offered a restore, because the restore goes ahead of the queue
+head. A granted head writes its bank in that cycle and the save read takes the
+bank's read slot, so the old word arrives on ``save_data`` one cycle later. The
+save then lands live in the lowest free entry. It is dropped if its tag has
+committed or is not open, and it lands restore-pending if its tag was rolled
+back while it was on its way. Commit frees the live entries of its tag in the
+same cycle.
+
+``kill_valid`` is a rollback that the scoreboard has accepted, and
+``kill_set`` holds T and every younger tag in flight. In that cycle every live
+entry of those tags turns restore-pending, and so do the save that lands and
+the save granted in that cycle. For a fault of T at element i the scoreboard
+also sends the group that holds byte i x EEW / 8 of T's destination (byte
+i / 8 for EEW 1) as ``kill_group``, and as ``kill_be`` this lane's slice of
+that group's bytes from that byte up. It forms both like the write byte
+enables, so the lanes need no lane number. T's entries of lower groups are
+freed, since those bytes are now permanent, and T's entry of ``kill_group``
+restores only the ``kill_be`` bytes. A save of T for a lower group that is
+granted in the fault cycle is dropped.
+
+Rollback done (``rb_done``) comes RB_LATENCY (2) cycles after the kill
+handshake, when the save granted in the kill cycle has landed. From then on
+each sub-log reads one pending entry per cycle from its RAM, youngest tag
+first (the highest rank tag - T mod 8), and offers it to its bank in the next
+cycle. A restore is held until ``restore_ready``, and its entry is freed when
+it is taken. Its byte enables leave out the bytes that an older pending restore
+of the same word will write, so every byte ends with its oldest saved value.
+With ``restore_ready`` high the drain takes as many cycles as the most crowded
+sub-log has restores. Reads of a row with a restore pending must wait, and
+``pend_hit`` gives that answer per bank for row ``pend_row``, counting a
+rolled-back save on its way.
+
+The neighbouring units must keep these rules:
+
+- The write queues drop the queued writes of rolled-back tags at the kill.
+  At a fault they trim T's writes to the bytes below i and clear their save
+  requests, and at a commit they clear the save requests of its tag.
+- A head that needs a save writes only in the cycle its save is granted, and
+  no head writes while its bank is offered a restore.
+- A kill is sent only while ``rb_busy`` and ``drain_busy`` are low, and a
+  faulted tag is issued again only once its ``tag_held`` bit is low.
+
+Reset clears every control flop and leaves the RAMs as they are, so a rollback
+or a drain cut by reset is abandoned. ``save_grant`` depends on ``save_req``
+and ``save_row`` of the same cycle, ``reserve_fit``, ``reserve_over`` and
+``perf_stall`` on the reservation inputs, and ``pend_hit`` on ``pend_row``.
+Every other output comes from flops. Counts are UNDO_CNT_W = max(GRP_W,
+log2 SUB_DEPTH) + 1 bits wide.
+
+====================  ====  =====================  ===================================
+port                  dir   width                  meaning
+====================  ====  =====================  ===================================
+clk                   in    1
+rst_n                 in    1
+reserve_ask           in    1                      speculative issue with a
+                                                   destination offered
+reserve_take          in    1                      its issue handshake
+reserve_tag           in    3                      its tag
+reserve_need          in    NSUB x UNDO_CNT_W      body groups per sub-log
+reserve_room          out   NSUB x UNDO_CNT_W      free entries per sub-log, lower
+                                                   bound
+reserve_fit           out   1                      every need fits its room
+reserve_over          out   1                      a need exceeds SUB_DEPTH
+cmt_valid             in    1                      commit
+cmt_tag               in    3
+kill_valid            in    1                      accepted kill or fault
+kill_tag              in    3                      T
+kill_fault            in    1                      the rollback is a fault
+kill_set              in    8                      T and every younger tag in flight
+kill_group            in    GRP_W                  fault group of T's destination
+kill_be               in    8                      this lane's restored bytes of it
+rb_busy               out   1                      rollback running, the rollback
+                                                   performance event
+rb_done               out   1                      rollback done, one-cycle pulse
+drain_busy            out   1                      an entry is pending or a
+                                                   rolled-back save on its way
+save_req              in    BANKS                  queue head needs a save
+save_tag              in    BANKS x 3
+save_row              in    BANKS x ROW_W
+save_group            in    BANKS x GRP_W          destination group J of the write
+save_grant            out   BANKS                  save taken, the head writes
+save_data             in    BANKS x 64             bank read data, the cycle after
+                                                   the grant
+restore_valid         out   BANKS                  restore offered
+restore_row           out   BANKS x ROW_W
+restore_data          out   BANKS x 64
+restore_be            out   BANKS x 8
+restore_ready         in    BANKS                  the bank write path takes it
+pend_row              in    BANKS x ROW_W          row to look up
+pend_hit              out   BANKS                  the row has a restore pending
+tag_held              out   8                      the tag has an entry or a save on
+                                                   its way
+perf_stall            out   1                      reserve_ask held by a full sub-log
+perf_drain            out   1                      a restore is offered
+====================  ====  =====================  ===================================

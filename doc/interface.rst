@@ -416,9 +416,9 @@ The load port fills a transfer buffer of eight groups, so load returns never
 take a write port. Returns leave the buffer in any order as their banks and
 hazards allow, so a return held by WAW or WAR never holds back another. At
 most one return leaves per bank and cycle, oldest tag first, and returns of
-one (tag, group) leave in arrival order. A return can leave two cycles after
-its handshake at the earliest, because its hazard flag is computed a cycle
-ahead. Which tags the buffer takes is given under the load port above.
+one (tag, group) leave in arrival order. A return can leave in the cycle
+after its handshake at the earliest, because its hazard flag is registered.
+Which tags the buffer takes is given under the load port above.
 
 Commit and retire
 ~~~~~~~~~~~~~~~~~

@@ -80,13 +80,13 @@ module dvr_chain #(
     ld_be,
     ld_tag_ready,
     tb_free,
-    tb_cand_valid,
-    tb_cand_tag,
-    tb_cand_group,
-    tb_cand_last,
-    tb_cand_ok,
-    tb_cand_age,
-    tb_accept,
+    tb_valid,
+    tb_alloc,
+    tb_tag,
+    tb_group,
+    tb_last,
+    tb_clear,
+    tb_leave,
     tag_busy,
     head_tag,
     err_valid,
@@ -109,8 +109,6 @@ module dvr_chain #(
   localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [GRP_W-1:0] GRP_TWO = 2;
   localparam [BYTE_W-1:0] BYTE_ONE = 1;
-  localparam [3:0] TB_ONE = 4'd1;
-  localparam [3:0] TB_TWO = 4'd2;
 
   // CLOCK AND RESET
   input clk;
@@ -194,13 +192,13 @@ module dvr_chain #(
   output [DBYTES-1:0] ld_be;
   output [NSLOT-1:0] ld_tag_ready;
   input [3:0] tb_free;
-  input tb_cand_valid;
-  input [TAG_W-1:0] tb_cand_tag;
-  input [GRP_W-1:0] tb_cand_group;
-  input tb_cand_last;
-  output tb_cand_ok;
-  output [TAG_W-1:0] tb_cand_age;
-  input tb_accept;
+  input [TB_DEPTH-1:0] tb_valid;
+  input [TB_DEPTH-1:0] tb_alloc;
+  input [TB_DEPTH*TAG_W-1:0] tb_tag;
+  input [TB_DEPTH*GRP_W-1:0] tb_group;
+  input [TB_DEPTH-1:0] tb_last;
+  output [TB_DEPTH-1:0] tb_clear;
+  input [TB_DEPTH-1:0] tb_leave;
   input [NSLOT-1:0] tag_busy;
   output [TAG_W-1:0] head_tag;
 
@@ -245,6 +243,7 @@ module dvr_chain #(
   reg [NOPS*WORD_W-1:0] op_after_word_reg;  // map of the group after it
   reg [NOPS*BANK_W-1:0] op_after_bank_reg;
   reg [NOPS*ROW_W-1:0] op_after_row_reg;
+  reg [NOPS-1:0] op_ready_reg;  // next group clear of RAW
 
   // ERROR REPORT
   reg [NSRC-1:0] err_valid_reg;
@@ -276,7 +275,6 @@ module dvr_chain #(
   reg [NSLOT-1:0] dest_done;
   reg [NSLOT-1:0] reads_done;
   reg [NSLOT-1:0] open;
-  reg [NSLOT-1:0] oldest_open;
   reg [NSLOT-1:0] retire;
   reg [NSLOT-1:0] uncommitted;
 
@@ -294,9 +292,6 @@ module dvr_chain #(
     end
     open = valid_reg & ~dest_done;
     uncommitted = valid_reg & ~committed_reg;
-    for (s = 0; s < NSLOT; s = s + 1) begin
-      oldest_open[s] = open[s] & ~|(open & older[s*NSLOT+:NSLOT]);
-    end
     retire = valid_reg & committed_reg & dest_done & reads_done & ~tag_busy;
   end
 
@@ -482,11 +477,7 @@ module dvr_chain #(
       wire [PTR_W-1:0] lo = op_lo_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
-      wire raw;
-      // Read operands never wait on younger readers.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire war_unused;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire ready = op_ready_reg[op];
       reg [ERR_W-1:0] code;
 
       always @* begin
@@ -502,28 +493,6 @@ module dvr_chain #(
           code = ERR_NONE;
         end
       end
-
-      dvr_hazard #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_raw (
-          .word(op_word_reg[op*WORD_W+:WORD_W]),
-          .older(older[tag*NSLOT+:NSLOT]),
-          .vd_base(vd_base_reg),
-          .closed(closed_reg),
-          .op_en(op_en_reg),
-          .op_base(op_base_reg),
-          .op_ptr(op_ptr_reg),
-          .op_hi(op_hi_reg),
-          .dest_hit(raw),
-          .read_hit(war_unused)
-      );
 
       dvr_map #(
           .VLEN(VLEN),
@@ -544,8 +513,8 @@ module dvr_chain #(
 
       wire lookup = rst_n & rd_valid[gp];
 
-      assign rd_req[gp] = lookup & (code == ERR_NONE) & ~raw;
-      assign rd_hazard[gp] = lookup & (code == ERR_NONE) & raw;
+      assign rd_req[gp] = lookup & (code == ERR_NONE) & ready;
+      assign rd_hazard[gp] = lookup & (code == ERR_NONE) & ~ready;
       assign rd_drop[gp] = lookup & (code != ERR_NONE);
       assign rd_err_code[gp*ERR_W+:ERR_W] = rd_drop[gp] ? code : ERR_NONE;
       assign rd_bank[gp*BANK_W+:BANK_W] = op_bank_reg[op*BANK_W+:BANK_W];
@@ -678,12 +647,24 @@ module dvr_chain #(
   endgenerate
 
   // LOAD PORT
-  // The transfer buffer keeps its last entry for the oldest tag with open
-  // destination groups, so that tag can always make progress.
-  wire tb_two_free = (tb_free >= TB_TWO);
-  wire tb_one_free = (tb_free == TB_ONE);
+  // A tag takes a buffer entry only while one more stays free for every open
+  // slot older than it, so a younger load never takes what an older one needs.
+  reg [NSLOT-1:0] tb_room;
 
-  assign ld_tag_ready = {NSLOT{rst_n}} & valid_reg & ({NSLOT{tb_two_free}} | ({NSLOT{tb_one_free}} & oldest_open));
+  always @* begin : p_tb_room
+    integer t;
+    integer s;
+    reg [3:0] reserved;
+    for (t = 0; t < NSLOT; t = t + 1) begin
+      reserved = 4'd0;
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        reserved = reserved + {3'd0, open[s] & older[t*NSLOT+s]};
+      end
+      tb_room[t] = (tb_free > reserved);
+    end
+  end
+
+  assign ld_tag_ready = {NSLOT{rst_n}} & valid_reg & tb_room;
 
   wire [PTR_W-1:0] ld_group_wide = {1'b0, ld_group};
   reg  [ERR_W-1:0] ld_code;
@@ -703,10 +684,7 @@ module dvr_chain #(
     end
   end
 
-  // The load word is not needed, since hazards are checked when a return leaves the buffer.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_W-1:0] ld_word;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dvr_map #(
       .VLEN(VLEN),
@@ -746,17 +724,10 @@ module dvr_chain #(
   assign ld_drop = rst_n & ld_valid & (ld_code != ERR_NONE);
   assign ld_push = ld_valid & (ld_code == ERR_NONE) & ld_tag_ready[ld_tag];
 
-  // TRANSFER BUFFER CANDIDATE
-  wire [WORD_W-1:0] tb_cand_word;
-  // Bank and row of a buffered return were taken at the load handshake.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BANK_W-1:0] tb_cand_bank;
-  wire [ROW_W-1:0] tb_cand_row;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire tb_cand_waw;
-  wire tb_cand_war;
+  // TRANSFER BUFFER FLAGS
+  wire [TB_DEPTH*WORD_W-1:0] tb_word;
 
-  dvr_map #(
+  dvr_tbflag #(
       .VLEN(VLEN),
       .LANES(LANES),
       .BANKS(BANKS),
@@ -765,38 +736,65 @@ module dvr_chain #(
       .NW(NW),
       .UNDO_DEPTH(UNDO_DEPTH),
       .NREGS(NREGS)
-  ) u_tb_map (
-      .base_reg(vd_base_reg[tb_cand_tag*REG_W+:REG_W]),
-      .group(tb_cand_group),
-      .word(tb_cand_word),
-      .bank(tb_cand_bank),
-      .row(tb_cand_row)
-  );
-
-  dvr_hazard #(
-      .VLEN(VLEN),
-      .LANES(LANES),
-      .BANKS(BANKS),
-      .ELEN(ELEN),
-      .NR(NR),
-      .NW(NW),
-      .UNDO_DEPTH(UNDO_DEPTH),
-      .NREGS(NREGS)
-  ) u_tb_hazard (
-      .word(tb_cand_word),
-      .older(older[tb_cand_tag*NSLOT+:NSLOT]),
+  ) u_tbflag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tb_valid(tb_valid),
+      .tb_alloc(tb_alloc),
+      .tb_tag(tb_tag),
+      .tb_group(tb_group),
+      .tb_leave(tb_leave),
+      .push_tag(ld_tag),
+      .push_word(ld_word),
+      .valid(valid_reg),
+      .older(older),
       .vd_base(vd_base_reg),
       .closed(closed_reg),
       .op_en(op_en_reg),
       .op_base(op_base_reg),
       .op_ptr(op_ptr_reg),
       .op_hi(op_hi_reg),
-      .dest_hit(tb_cand_waw),
-      .read_hit(tb_cand_war)
+      .tb_word(tb_word),
+      .tb_clear(tb_clear)
   );
 
-  assign tb_cand_ok  = rst_n & tb_cand_valid & valid_reg[tb_cand_tag] & ~tb_cand_waw & ~tb_cand_war;
-  assign tb_cand_age = rank[tb_cand_tag*TAG_W+:TAG_W];
+  // READ READINESS
+  // Every operand's next group is checked for RAW a cycle ahead, both for a
+  // pointer that stays and for one that moves on this cycle's grant.
+  wire [NOPS-1:0] ready_stay;
+  wire [NOPS-1:0] ready_take;
+  wire [NSRC_ISS-1:0] ready_issue;
+
+  dvr_ready #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_ready (
+      .op_word(op_word_reg),
+      .op_after_word(op_after_word_reg),
+      .iss_word(iss_word),
+      .valid(valid_reg),
+      .older(older),
+      .vd_base(vd_base_reg),
+      .closed(closed_reg),
+      .wr_word(wr_word),
+      .wr_tag(wr_tag),
+      .wr_last(wr_last),
+      .wr_close(wr_accept & wr_req),
+      .tb_word(tb_word),
+      .tb_tag(tb_tag),
+      .tb_valid(tb_valid),
+      .tb_last(tb_last),
+      .tb_leave(tb_leave),
+      .ready_stay(ready_stay),
+      .ready_take(ready_take),
+      .ready_issue(ready_issue)
+  );
 
   // COMMIT
   wire [TAG_W-1:0] cmt_tag = s_cmt_tag;
@@ -830,9 +828,11 @@ module dvr_chain #(
   reg [NOPS*WORD_W-1:0] op_after_word_next;
   reg [NOPS*BANK_W-1:0] op_after_bank_next;
   reg [NOPS*ROW_W-1:0] op_after_row_next;
+  reg [NOPS-1:0] op_ready_next;
 
   always @* begin : p_next
     integer p;
+    integer e;
     integer o;
     integer i;
     reg [TAG_W-1:0] close_tag;
@@ -863,6 +863,7 @@ module dvr_chain #(
     op_after_word_next = op_after_word_reg;
     op_after_bank_next = op_after_bank_reg;
     op_after_row_next = op_after_row_reg;
+    op_ready_next = op_ready_reg;
 
     // Commit
     if (cmt_ok) begin
@@ -880,6 +881,7 @@ module dvr_chain #(
         op_after_bank_next[i*BANK_W+:BANK_W] = op_take_bank[i*BANK_W+:BANK_W];
         op_after_row_next[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W];
       end
+      op_ready_next[i] = op_take[i] ? ready_take[i] : ready_stay[i];
     end
 
     // Closing writes and returns
@@ -889,8 +891,11 @@ module dvr_chain #(
         closed_next[{close_tag, wr_group[p*GRP_W+:GRP_W]}] = 1'b1;
       end
     end
-    if (tb_accept && tb_cand_ok && tb_cand_last) begin
-      closed_next[{tb_cand_tag, tb_cand_group}] = 1'b1;
+    for (e = 0; e < TB_DEPTH; e = e + 1) begin
+      close_tag = tb_tag[e*TAG_W+:TAG_W];
+      if (tb_leave[e] && tb_valid[e] && tb_last[e]) begin
+        closed_next[{close_tag, tb_group[e*GRP_W+:GRP_W]}] = 1'b1;
+      end
     end
     if (ld_push && ld_last) begin
       ld_last_next[{ld_tag, ld_group}] = 1'b1;
@@ -925,6 +930,7 @@ module dvr_chain #(
         op_after_word_next[fill_op*WORD_W+:WORD_W] = iss_after_word[o*WORD_W+:WORD_W];
         op_after_bank_next[fill_op*BANK_W+:BANK_W] = iss_after_bank[o*BANK_W+:BANK_W];
         op_after_row_next[fill_op*ROW_W+:ROW_W] = iss_after_row[o*ROW_W+:ROW_W];
+        op_ready_next[fill_op] = ready_issue[o];
       end
     end
   end
@@ -986,35 +992,43 @@ module dvr_chain #(
     if (!rst_n) begin
       valid_reg <= {NSLOT{1'b0}};
       committed_reg <= {NSLOT{1'b0}};
+      spec_reg <= {NSLOT{1'b0}};
       expected_reg <= {TAG_W{1'b0}};
       head_reg <= {TAG_W{1'b0}};
+      vd_en_reg <= {NSLOT{1'b0}};
+      closed_reg <= {NSLOT * NGRP{1'b1}};
+      ld_last_reg <= {NSLOT * NGRP{1'b0}};
+      op_en_reg <= {NOPS{1'b0}};
+      op_ptr_reg <= {NOPS * PTR_W{1'b0}};
+      op_ready_reg <= {NOPS{1'b0}};
       err_valid_reg <= {NSRC{1'b0}};
     end else begin
       valid_reg <= valid_next;
       committed_reg <= committed_next;
+      spec_reg <= spec_next;
       expected_reg <= expected_next;
       head_reg <= head_next;
+      vd_en_reg <= vd_en_next;
+      closed_reg <= closed_next;
+      ld_last_reg <= ld_last_next;
+      op_en_reg <= op_en_next;
+      op_ptr_reg <= op_ptr_next;
+      op_ready_reg <= op_ready_next;
       err_valid_reg <= err_valid_next;
     end
   end
 
-  // Slot contents are qualified by valid_reg and need no reset.
+  // PAYLOADS
   always @(posedge clk) begin
-    spec_reg <= spec_next;
-    vd_en_reg <= vd_en_next;
     vd_base_reg <= vd_base_next;
     vd_eew_reg <= vd_eew_next;
     vd_lo_reg <= vd_lo_next;
     vd_hi_reg <= vd_hi_next;
     vd_byte_lo_reg <= vd_byte_lo_next;
     vd_byte_hi_reg <= vd_byte_hi_next;
-    closed_reg <= closed_next;
-    ld_last_reg <= ld_last_next;
-    op_en_reg <= op_en_next;
     op_base_reg <= op_base_next;
     op_lo_reg <= op_lo_next;
     op_hi_reg <= op_hi_next;
-    op_ptr_reg <= op_ptr_next;
     op_word_reg <= op_word_next;
     op_bank_reg <= op_bank_next;
     op_row_reg <= op_row_next;

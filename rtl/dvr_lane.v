@@ -39,14 +39,14 @@ module dvr_lane #(
     ld_be,
     ld_data,
     tb_free,
-    tb_cand_valid,
-    tb_cand_tag,
-    tb_cand_group,
-    tb_cand_last,
+    tb_valid,
+    tb_alloc,
+    tb_tag,
+    tb_group,
+    tb_last,
     head_tag,
-    tb_cand_ok,
-    tb_cand_age,
-    tb_accept,
+    tb_clear,
+    tb_leave,
     tag_busy
 );
   // Only part of the shared definitions is used here
@@ -93,14 +93,14 @@ module dvr_lane #(
   input wire [LANE_BYTES-1:0] ld_be;
   input wire [LANE_BITS-1:0] ld_data;
   output wire [FREE_W-1:0] tb_free;
-  output wire tb_cand_valid;
-  output wire [TAG_W-1:0] tb_cand_tag;
-  output wire [GRP_W-1:0] tb_cand_group;
-  output wire tb_cand_last;
+  output wire [TB_DEPTH-1:0] tb_valid;
+  output wire [TB_DEPTH-1:0] tb_alloc;
+  output wire [TB_DEPTH*TAG_W-1:0] tb_tag;
+  output wire [TB_DEPTH*GRP_W-1:0] tb_group;
+  output wire [TB_DEPTH-1:0] tb_last;
   input wire [TAG_W-1:0] head_tag;
-  input wire tb_cand_ok;
-  input wire [TAG_W-1:0] tb_cand_age;
-  output wire tb_accept;
+  input wire [TB_DEPTH-1:0] tb_clear;
+  output wire [TB_DEPTH-1:0] tb_leave;
   output wire [NSLOT-1:0] tag_busy;
 
   // BANK BUSES
@@ -177,14 +177,14 @@ module dvr_lane #(
       .ld_be(ld_be),
       .ld_data(ld_data),
       .tb_free(tb_free),
-      .tb_cand_valid(tb_cand_valid),
-      .tb_cand_tag(tb_cand_tag),
-      .tb_cand_group(tb_cand_group),
-      .tb_cand_last(tb_cand_last),
+      .tb_valid(tb_valid),
+      .tb_alloc(tb_alloc),
+      .tb_tag(tb_tag),
+      .tb_group(tb_group),
+      .tb_last(tb_last),
       .head_tag(head_tag),
-      .tb_cand_ok(tb_cand_ok),
-      .tb_cand_age(tb_cand_age),
-      .tb_accept(tb_accept),
+      .tb_clear(tb_clear),
+      .tb_leave(tb_leave),
       .tag_busy(tag_busy),
       .bank_wr_en(bank_wr_en),
       .bank_wr_row(bank_wr_row),

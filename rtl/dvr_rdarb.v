@@ -186,11 +186,12 @@ module dvr_rdarb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_bank_valid_reg <= {BANKS{1'b0}};
+      s1_bank_req_reg   <= {BANKS * REQ_W{1'b0}};
     end else begin
       s1_bank_valid_reg <= s1_bank_valid_next;
+      s1_bank_req_reg   <= s1_bank_req_next;
     end
     s1_bank_row_reg <= s1_bank_row_next;
-    s1_bank_req_reg <= s1_bank_req_next;
   end
 
   // STAGE 1 PORT STATUS
@@ -230,8 +231,10 @@ module dvr_rdarb #(
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_bank_valid_reg <= {BANKS{1'b0}};
+      s2_bank_req_reg   <= {BANKS * REQ_W{1'b0}};
     end else begin
       s2_bank_valid_reg <= s1_bank_valid_reg;
+      s2_bank_req_reg   <= s1_bank_req_reg;
     end
   end
 
@@ -239,7 +242,6 @@ module dvr_rdarb #(
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank_overlay
       always @(posedge clk) begin
         if (s1_bank_valid_reg[b]) begin
-          s2_bank_req_reg[b*REQ_W+:REQ_W] <= s1_bank_req_reg[b*REQ_W+:REQ_W];
           s2_byp_data_reg[b*WORD_BITS+:WORD_BITS] <= byp_data[b*WORD_BITS+:WORD_BITS];
           s2_byp_be_reg[b*LANE_BYTES+:LANE_BYTES] <= byp_be[b*LANE_BYTES+:LANE_BYTES];
         end

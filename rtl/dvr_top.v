@@ -244,8 +244,7 @@ module dvr_top #(
   wire [ROW_W-1:0] ld_row;
   wire [DBYTES-1:0] ld_be;
   wire [NSLOT-1:0] ld_tag_ready;
-  wire tb_cand_ok;
-  wire [TAG_W-1:0] tb_cand_age;
+  wire [TB_DEPTH-1:0] tb_clear;
   wire [TAG_W-1:0] head_tag;
 
   // LANE 0 TO SCOREBOARD
@@ -255,11 +254,12 @@ module dvr_top #(
   wire [NR*ERR_W-1:0] resp_err_code;
   wire [NW-1:0] wr_accept;
   wire [FREE_W-1:0] tb_free;
-  wire tb_cand_valid;
-  wire [TAG_W-1:0] tb_cand_tag;
-  wire [GRP_W-1:0] tb_cand_group;
-  wire tb_cand_last;
-  wire tb_accept;
+  wire [TB_DEPTH-1:0] tb_valid;
+  wire [TB_DEPTH-1:0] tb_alloc;
+  wire [TB_DEPTH*TAG_W-1:0] tb_tag;
+  wire [TB_DEPTH*GRP_W-1:0] tb_group;
+  wire [TB_DEPTH-1:0] tb_last;
+  wire [TB_DEPTH-1:0] tb_leave;
   wire [NSLOT-1:0] tag_busy;
 
   // PER-LANE DECISIONS
@@ -271,11 +271,12 @@ module dvr_top #(
   wire [LANES*NR*ERR_W-1:0] lane_resp_err_code;
   wire [LANES*NW-1:0] lane_wr_accept;
   wire [LANES*FREE_W-1:0] lane_tb_free;
-  wire [LANES-1:0] lane_tb_cand_valid;
-  wire [LANES*TAG_W-1:0] lane_tb_cand_tag;
-  wire [LANES*GRP_W-1:0] lane_tb_cand_group;
-  wire [LANES-1:0] lane_tb_cand_last;
-  wire [LANES-1:0] lane_tb_accept;
+  wire [LANES*TB_DEPTH-1:0] lane_tb_valid;
+  wire [LANES*TB_DEPTH-1:0] lane_tb_alloc;
+  wire [LANES*TB_DEPTH*TAG_W-1:0] lane_tb_tag;
+  wire [LANES*TB_DEPTH*GRP_W-1:0] lane_tb_group;
+  wire [LANES*TB_DEPTH-1:0] lane_tb_last;
+  wire [LANES*TB_DEPTH-1:0] lane_tb_leave;
   wire [LANES*NSLOT-1:0] lane_tag_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -285,11 +286,12 @@ module dvr_top #(
   assign resp_err_code = lane_resp_err_code[NR*ERR_W-1:0];
   assign wr_accept = lane_wr_accept[NW-1:0];
   assign tb_free = lane_tb_free[FREE_W-1:0];
-  assign tb_cand_valid = lane_tb_cand_valid[0];
-  assign tb_cand_tag = lane_tb_cand_tag[TAG_W-1:0];
-  assign tb_cand_group = lane_tb_cand_group[GRP_W-1:0];
-  assign tb_cand_last = lane_tb_cand_last[0];
-  assign tb_accept = lane_tb_accept[0];
+  assign tb_valid = lane_tb_valid[TB_DEPTH-1:0];
+  assign tb_alloc = lane_tb_alloc[TB_DEPTH-1:0];
+  assign tb_tag = lane_tb_tag[TB_DEPTH*TAG_W-1:0];
+  assign tb_group = lane_tb_group[TB_DEPTH*GRP_W-1:0];
+  assign tb_last = lane_tb_last[TB_DEPTH-1:0];
+  assign tb_leave = lane_tb_leave[TB_DEPTH-1:0];
   assign tag_busy = lane_tag_busy[NSLOT-1:0];
 
   // SCOREBOARD
@@ -371,13 +373,13 @@ module dvr_top #(
       .ld_be(ld_be),
       .ld_tag_ready(ld_tag_ready),
       .tb_free(tb_free),
-      .tb_cand_valid(tb_cand_valid),
-      .tb_cand_tag(tb_cand_tag),
-      .tb_cand_group(tb_cand_group),
-      .tb_cand_last(tb_cand_last),
-      .tb_cand_ok(tb_cand_ok),
-      .tb_cand_age(tb_cand_age),
-      .tb_accept(tb_accept),
+      .tb_valid(tb_valid),
+      .tb_alloc(tb_alloc),
+      .tb_tag(tb_tag),
+      .tb_group(tb_group),
+      .tb_last(tb_last),
+      .tb_clear(tb_clear),
+      .tb_leave(tb_leave),
       .tag_busy(tag_busy),
       .head_tag(head_tag),
       .err_valid(m_err_valid),
@@ -446,14 +448,14 @@ module dvr_top #(
           .ld_be(ld_be[l*LANE_BYTES+:LANE_BYTES]),
           .ld_data(s_ld_data[l*LANE_BITS+:LANE_BITS]),
           .tb_free(lane_tb_free[l*FREE_W+:FREE_W]),
-          .tb_cand_valid(lane_tb_cand_valid[l]),
-          .tb_cand_tag(lane_tb_cand_tag[l*TAG_W+:TAG_W]),
-          .tb_cand_group(lane_tb_cand_group[l*GRP_W+:GRP_W]),
-          .tb_cand_last(lane_tb_cand_last[l]),
+          .tb_valid(lane_tb_valid[l*TB_DEPTH+:TB_DEPTH]),
+          .tb_alloc(lane_tb_alloc[l*TB_DEPTH+:TB_DEPTH]),
+          .tb_tag(lane_tb_tag[l*TB_DEPTH*TAG_W+:TB_DEPTH*TAG_W]),
+          .tb_group(lane_tb_group[l*TB_DEPTH*GRP_W+:TB_DEPTH*GRP_W]),
+          .tb_last(lane_tb_last[l*TB_DEPTH+:TB_DEPTH]),
           .head_tag(head_tag),
-          .tb_cand_ok(tb_cand_ok),
-          .tb_cand_age(tb_cand_age),
-          .tb_accept(lane_tb_accept[l]),
+          .tb_clear(tb_clear),
+          .tb_leave(lane_tb_leave[l*TB_DEPTH+:TB_DEPTH]),
           .tag_busy(lane_tag_busy[l*NSLOT+:NSLOT])
       );
     end

@@ -31,14 +31,14 @@ module dvr_wrbuf #(
     ld_be,
     ld_data,
     tb_free,
-    tb_cand_valid,
-    tb_cand_tag,
-    tb_cand_group,
-    tb_cand_last,
+    tb_valid,
+    tb_alloc,
+    tb_tag,
+    tb_group,
+    tb_last,
     head_tag,
-    tb_cand_ok,
-    tb_cand_age,
-    tb_accept,
+    tb_clear,
+    tb_leave,
     tag_busy,
     bank_wr_en,
     bank_wr_row,
@@ -59,8 +59,6 @@ module dvr_wrbuf #(
   localparam integer NQ = BANKS * WQ_DEPTH;  // queue entries of all banks
   localparam integer WQ_IDX_W = BANK_W + WQ_PTR_W;
   localparam integer TB_CNT_W = $clog2(TB_DEPTH + 1);
-  localparam integer NREQ = NW + 1;  // write ports, then the buffer
-  localparam integer TB_REQ = NW;  // requester index of the buffer
   localparam [WQ_CNT_W-1:0] WQ_FULL = WQ_DEPTH[WQ_CNT_W-1:0];
   localparam [TB_CNT_W-1:0] TB_EMPTY = TB_DEPTH[TB_CNT_W-1:0];
 
@@ -75,7 +73,7 @@ module dvr_wrbuf #(
   input wire [NW*TAG_W-1:0] wr_age;
   input wire [NW*LANE_BYTES-1:0] wr_be;
   input wire [NW*WORD_BITS-1:0] wr_data;
-  output wire [NW-1:0] wr_accept;
+  output reg [NW-1:0] wr_accept;
 
   // LOAD RETURNS
   input wire ld_push;
@@ -87,16 +85,16 @@ module dvr_wrbuf #(
   input wire [LANE_BYTES-1:0] ld_be;
   input wire [WORD_BITS-1:0] ld_data;
 
-  // TRANSFER BUFFER CANDIDATE
+  // TRANSFER BUFFER ENTRIES
   output wire [TB_CNT_W-1:0] tb_free;
-  output reg tb_cand_valid;
-  output reg [TAG_W-1:0] tb_cand_tag;
-  output reg [GRP_W-1:0] tb_cand_group;
-  output reg tb_cand_last;
+  output wire [TB_DEPTH-1:0] tb_valid;
+  output wire [TB_DEPTH-1:0] tb_alloc;
+  output wire [TB_DEPTH*TAG_W-1:0] tb_tag;
+  output wire [TB_DEPTH*GRP_W-1:0] tb_group;
+  output wire [TB_DEPTH-1:0] tb_last;
   input wire [TAG_W-1:0] head_tag;
-  input wire tb_cand_ok;
-  input wire [TAG_W-1:0] tb_cand_age;
-  output wire tb_accept;
+  input wire [TB_DEPTH-1:0] tb_clear;
+  output reg [TB_DEPTH-1:0] tb_leave;
   output reg [NSLOT-1:0] tag_busy;
 
   // BANK WRITE AND BYPASS
@@ -127,122 +125,192 @@ module dvr_wrbuf #(
   reg [TB_DEPTH-1:0] tb_valid_next;
   reg [TB_DEPTH*TB_DEPTH-1:0] tb_before_reg;  // bit i*TB_DEPTH+j: i arrived before j
   reg [TB_DEPTH*TB_DEPTH-1:0] tb_before_next;
+  reg [TB_DEPTH*TB_DEPTH-1:0] tb_ahead_reg;  // the same, for one tag and group only
+  reg [TB_DEPTH*TB_DEPTH-1:0] tb_ahead_next;
   reg [TB_CNT_W-1:0] tb_free_reg;
   reg [TB_CNT_W-1:0] tb_free_next;
   reg [TB_DEPTH*TAG_W-1:0] tb_tag_reg;
   reg [TB_DEPTH*GRP_W-1:0] tb_group_reg;
   reg [TB_DEPTH-1:0] tb_last_reg;
   reg [TB_DEPTH*BANK_W-1:0] tb_bank_reg;
-  reg [ROW_W-1:0] tb_row_reg[0:TB_DEPTH-1];
-  reg [LANE_BYTES-1:0] tb_be_reg[0:TB_DEPTH-1];
-  reg [WORD_BITS-1:0] tb_data_reg[0:TB_DEPTH-1];
+  reg [TB_DEPTH*ROW_W-1:0] tb_row_reg;
+  reg [TB_DEPTH*LANE_BYTES-1:0] tb_be_reg;
+  reg [TB_DEPTH*WORD_BITS-1:0] tb_data_reg;
 
-  // TRANSFER BUFFER CANDIDATE
-  reg [TB_DEPTH*TAG_W-1:0] tb_rank;
-  reg [TB_DEPTH-1:0] tb_cand_sel;
-  reg [BANK_W-1:0] tb_cand_bank;
-  reg [ROW_W-1:0] tb_cand_row;
-  reg [LANE_BYTES-1:0] tb_cand_be;
-  reg [WORD_BITS-1:0] tb_cand_data;
+  assign tb_valid = tb_valid_reg;
+  assign tb_tag   = tb_tag_reg;
+  assign tb_group = tb_group_reg;
+  assign tb_last  = tb_last_reg;
 
-  always @* begin : c_cand
+  // ELIGIBLE ENTRIES
+  // Flag set, no earlier return of its tag and group held
+  reg [TB_DEPTH-1:0] tb_eligible;
+
+  always @* begin : c_eligible
     integer i;
     integer j;
-    for (i = 0; i < TB_DEPTH; i = i + 1) begin
-      tb_rank[i*TAG_W+:TAG_W] = tb_tag_reg[i*TAG_W+:TAG_W] - head_tag;
-    end
-
-    // Oldest tag first, then earliest arrival
-    for (i = 0; i < TB_DEPTH; i = i + 1) begin
-      tb_cand_sel[i] = tb_valid_reg[i];
-      for (j = 0; j < TB_DEPTH; j = j + 1) begin
-        if (j != i && tb_valid_reg[j]) begin
-          if (tb_rank[j*TAG_W+:TAG_W] < tb_rank[i*TAG_W+:TAG_W]) begin
-            tb_cand_sel[i] = 1'b0;
-          end
-          if (tb_tag_reg[j*TAG_W+:TAG_W] == tb_tag_reg[i*TAG_W+:TAG_W] &&
-              tb_before_reg[j*TB_DEPTH+i]) begin
-            tb_cand_sel[i] = 1'b0;
-          end
+    for (j = 0; j < TB_DEPTH; j = j + 1) begin
+      tb_eligible[j] = tb_valid_reg[j] & tb_clear[j];
+      for (i = 0; i < TB_DEPTH; i = i + 1) begin
+        if (tb_valid_reg[i] && tb_ahead_reg[i*TB_DEPTH+j]) begin
+          tb_eligible[j] = 1'b0;
         end
       end
     end
+  end
 
-    tb_cand_valid = |tb_valid_reg;
-    tb_cand_tag = {TAG_W{1'b0}};
-    tb_cand_group = {GRP_W{1'b0}};
-    tb_cand_last = 1'b0;
-    tb_cand_bank = {BANK_W{1'b0}};
-    tb_cand_row = {ROW_W{1'b0}};
-    tb_cand_be = {LANE_BYTES{1'b0}};
-    tb_cand_data = {WORD_BITS{1'b0}};
-    for (i = 0; i < TB_DEPTH; i = i + 1) begin
-      tb_cand_tag = tb_cand_tag | ({TAG_W{tb_cand_sel[i]}} & tb_tag_reg[i*TAG_W+:TAG_W]);
-      tb_cand_group = tb_cand_group | ({GRP_W{tb_cand_sel[i]}} & tb_group_reg[i*GRP_W+:GRP_W]);
-      tb_cand_last = tb_cand_last | (tb_cand_sel[i] & tb_last_reg[i]);
-      tb_cand_bank = tb_cand_bank | ({BANK_W{tb_cand_sel[i]}} & tb_bank_reg[i*BANK_W+:BANK_W]);
-      tb_cand_row = tb_cand_row | ({ROW_W{tb_cand_sel[i]}} & tb_row_reg[i]);
-      tb_cand_be = tb_cand_be | ({LANE_BYTES{tb_cand_sel[i]}} & tb_be_reg[i]);
-      tb_cand_data = tb_cand_data | ({WORD_BITS{tb_cand_sel[i]}} & tb_data_reg[i]);
+  // TAG ORDER
+  reg [NSLOT*NSLOT-1:0] tag_older;  // bit s*NSLOT+t: tag s older than tag t
+
+  always @* begin : c_tag_order
+    integer s;
+    integer t;
+    reg [TAG_W-1:0] rank_s;
+    reg [TAG_W-1:0] rank_t;
+    for (s = 0; s < NSLOT; s = s + 1) begin
+      for (t = 0; t < NSLOT; t = t + 1) begin
+        rank_s = s[TAG_W-1:0] - head_tag;
+        rank_t = t[TAG_W-1:0] - head_tag;
+        tag_older[s*NSLOT+t] = rank_s < rank_t;
+      end
     end
   end
 
-  // REQUESTERS
-  reg [NREQ-1:0] req_valid;
-  reg [NREQ*BANK_W-1:0] req_bank;
-  reg [NREQ*TAG_W-1:0] req_age;
-  reg [NREQ*TAG_W-1:0] req_tag;
-  reg [NREQ*ROW_W-1:0] req_row;
-  reg [NREQ*LANE_BYTES-1:0] req_be;
-  reg [NREQ*WORD_BITS-1:0] req_data;
+  // BANK NOMINEES
+  reg [BANKS*TB_DEPTH-1:0] tb_nominee;
+  reg [BANKS-1:0] tb_nom_valid;
+  reg [BANKS*TAG_W-1:0] tb_nom_age;
+  reg [BANKS*TAG_W-1:0] tb_nom_tag;
+  reg [BANKS*ROW_W-1:0] tb_nom_row;
+  reg [BANKS*LANE_BYTES-1:0] tb_nom_be;
+  reg [BANKS*WORD_BITS-1:0] tb_nom_data;
 
-  always @* begin : c_req
-    req_valid = {tb_cand_valid & tb_cand_ok, wr_req};
-    req_bank = {tb_cand_bank, wr_bank};
-    req_age = {tb_cand_age, wr_age};
-    req_tag = {tb_cand_tag, wr_tag};
-    req_row = {tb_cand_row, wr_row};
-    req_be = {tb_cand_be, wr_be};
-    req_data = {tb_cand_data, wr_data};
+  always @* begin : c_nominee
+    integer b;
+    integer i;
+    integer j;
+    integer s;
+    integer t;
+    reg [TB_DEPTH-1:0] at_bank;
+    reg [NSLOT-1:0] present;
+    reg [NSLOT-1:0] oldest;
+    reg [TB_DEPTH-1:0] cand;
+    reg [TAG_W-1:0] rank;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      for (i = 0; i < TB_DEPTH; i = i + 1) begin
+        at_bank[i] = tb_eligible[i] && tb_bank_reg[i*BANK_W+:BANK_W] == b[BANK_W-1:0];
+      end
+
+      // Oldest tag present
+      present = {NSLOT{1'b0}};
+      for (i = 0; i < TB_DEPTH; i = i + 1) begin
+        if (at_bank[i]) begin
+          present[tb_tag_reg[i*TAG_W+:TAG_W]] = 1'b1;
+        end
+      end
+      for (t = 0; t < NSLOT; t = t + 1) begin
+        oldest[t] = present[t];
+        for (s = 0; s < NSLOT; s = s + 1) begin
+          if (present[s] && tag_older[s*NSLOT+t]) begin
+            oldest[t] = 1'b0;
+          end
+        end
+      end
+
+      // Earliest arrival of that tag
+      for (i = 0; i < TB_DEPTH; i = i + 1) begin
+        cand[i] = at_bank[i] & oldest[tb_tag_reg[i*TAG_W+:TAG_W]];
+      end
+      for (j = 0; j < TB_DEPTH; j = j + 1) begin
+        tb_nominee[b*TB_DEPTH+j] = cand[j];
+        for (i = 0; i < TB_DEPTH; i = i + 1) begin
+          if (cand[i] && tb_before_reg[i*TB_DEPTH+j]) begin
+            tb_nominee[b*TB_DEPTH+j] = 1'b0;
+          end
+        end
+      end
+
+      tb_nom_valid[b] = |at_bank;
+      tb_nom_age[b*TAG_W+:TAG_W] = {TAG_W{1'b0}};
+      for (t = 0; t < NSLOT; t = t + 1) begin
+        rank = t[TAG_W-1:0] - head_tag;
+        tb_nom_age[b*TAG_W+:TAG_W] = tb_nom_age[b*TAG_W+:TAG_W] | ({TAG_W{oldest[t]}} & rank);
+      end
+
+      tb_nom_tag[b*TAG_W+:TAG_W] = {TAG_W{1'b0}};
+      tb_nom_row[b*ROW_W+:ROW_W] = {ROW_W{1'b0}};
+      tb_nom_be[b*LANE_BYTES+:LANE_BYTES] = {LANE_BYTES{1'b0}};
+      tb_nom_data[b*WORD_BITS+:WORD_BITS] = {WORD_BITS{1'b0}};
+      for (i = 0; i < TB_DEPTH; i = i + 1) begin
+        if (tb_nominee[b*TB_DEPTH+i]) begin
+          tb_nom_tag[b*TAG_W+:TAG_W] = tb_nom_tag[b*TAG_W+:TAG_W] | tb_tag_reg[i*TAG_W+:TAG_W];
+          tb_nom_row[b*ROW_W+:ROW_W] = tb_nom_row[b*ROW_W+:ROW_W] | tb_row_reg[i*ROW_W+:ROW_W];
+          tb_nom_be[b*LANE_BYTES+:LANE_BYTES] = tb_nom_be[b*LANE_BYTES+:LANE_BYTES] |
+              tb_be_reg[i*LANE_BYTES+:LANE_BYTES];
+          tb_nom_data[b*WORD_BITS+:WORD_BITS] = tb_nom_data[b*WORD_BITS+:WORD_BITS] |
+              tb_data_reg[i*WORD_BITS+:WORD_BITS];
+        end
+      end
+    end
   end
 
   // BANK PICK
-  // A requester wins its bank unless another one in the same bank has a
-  // lower age rank, or the same rank and a lower index. The buffer has the
-  // highest index, so it loses every tie.
-  reg [ NREQ-1:0] req_pick;
+  // A write port loses its bank to another port of lower age rank, or of the
+  // same rank and a lower number, and to a buffer nominee of lower rank. The
+  // nominee loses every tie. Only wr_req and wr_age arrive late here.
+  reg [NW-1:0] wr_pick;
+  reg [BANKS-1:0] tb_pick;
   reg [BANKS-1:0] wq_room;
-  reg [ NREQ-1:0] req_accept;
+  reg [BANKS-1:0] tb_take;
 
   always @* begin : c_pick
     integer b;
+    integer p;
     integer q;
-    integer r;
-    for (r = 0; r < NREQ; r = r + 1) begin
-      req_pick[r] = req_valid[r];
-      for (q = 0; q < NREQ; q = q + 1) begin
-        if (q != r && req_valid[q] && req_bank[q*BANK_W+:BANK_W] == req_bank[r*BANK_W+:BANK_W]) begin
-          if (req_age[q*TAG_W+:TAG_W] < req_age[r*TAG_W+:TAG_W]) begin
-            req_pick[r] = 1'b0;
-          end
-          if (req_age[q*TAG_W+:TAG_W] == req_age[r*TAG_W+:TAG_W] && q < r) begin
-            req_pick[r] = 1'b0;
-          end
-        end
-      end
-    end
-
+    reg [BANK_W-1:0] bank;
     for (b = 0; b < BANKS; b = b + 1) begin
       wq_room[b] = wq_count_reg[b*WQ_CNT_W+:WQ_CNT_W] < WQ_FULL;
     end
 
-    for (r = 0; r < NREQ; r = r + 1) begin
-      req_accept[r] = rst_n & req_pick[r] & wq_room[req_bank[r*BANK_W+:BANK_W]];
+    for (p = 0; p < NW; p = p + 1) begin
+      bank = wr_bank[p*BANK_W+:BANK_W];
+      wr_pick[p] = wr_req[p];
+      for (q = 0; q < NW; q = q + 1) begin
+        if (q != p && wr_req[q] && wr_bank[q*BANK_W+:BANK_W] == bank) begin
+          if (wr_age[q*TAG_W+:TAG_W] < wr_age[p*TAG_W+:TAG_W]) begin
+            wr_pick[p] = 1'b0;
+          end
+          if (wr_age[q*TAG_W+:TAG_W] == wr_age[p*TAG_W+:TAG_W] && q < p) begin
+            wr_pick[p] = 1'b0;
+          end
+        end
+      end
+      if (tb_nom_valid[bank] && tb_nom_age[bank*TAG_W+:TAG_W] < wr_age[p*TAG_W+:TAG_W]) begin
+        wr_pick[p] = 1'b0;
+      end
+      wr_accept[p] = rst_n & wr_pick[p] & wq_room[bank];
+    end
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      tb_pick[b] = tb_nom_valid[b];
+      for (p = 0; p < NW; p = p + 1) begin
+        if (wr_req[p] && wr_bank[p*BANK_W+:BANK_W] == b[BANK_W-1:0] &&
+            wr_age[p*TAG_W+:TAG_W] <= tb_nom_age[b*TAG_W+:TAG_W]) begin
+          tb_pick[b] = 1'b0;
+        end
+      end
+      tb_take[b] = rst_n & tb_pick[b] & wq_room[b];
     end
   end
 
-  assign wr_accept = req_accept[NW-1:0];
-  assign tb_accept = req_accept[TB_REQ];
+  // LEAVING ENTRIES
+  always @* begin : c_leave
+    integer b;
+    tb_leave = {TB_DEPTH{1'b0}};
+    for (b = 0; b < BANKS; b = b + 1) begin
+      tb_leave = tb_leave | (tb_nominee[b*TB_DEPTH+:TB_DEPTH] & {TB_DEPTH{tb_take[b]}});
+    end
+  end
 
   // QUEUE PUSH
   reg [BANKS-1:0] wq_push;
@@ -250,27 +318,30 @@ module dvr_wrbuf #(
   reg [BANKS*ROW_W-1:0] wq_push_row;
   reg [BANKS*LANE_BYTES-1:0] wq_push_be;
   reg [BANKS*WORD_BITS-1:0] wq_push_data;
+
   always @* begin : c_push
     integer b;
-    integer r;
+    integer p;
     reg push_hit;
-    wq_push = {BANKS{1'b0}};
-    wq_push_tag = {BANKS * TAG_W{1'b0}};
-    wq_push_row = {BANKS * ROW_W{1'b0}};
-    wq_push_be = {BANKS * LANE_BYTES{1'b0}};
-    wq_push_data = {BANKS * WORD_BITS{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
-      for (r = 0; r < NREQ; r = r + 1) begin
-        push_hit = req_accept[r] && req_bank[r*BANK_W+:BANK_W] == b[BANK_W-1:0];
+      wq_push[b] = tb_take[b];
+      wq_push_tag[b*TAG_W+:TAG_W] = {TAG_W{tb_take[b]}} & tb_nom_tag[b*TAG_W+:TAG_W];
+      wq_push_row[b*ROW_W+:ROW_W] = {ROW_W{tb_take[b]}} & tb_nom_row[b*ROW_W+:ROW_W];
+      wq_push_be[b*LANE_BYTES+:LANE_BYTES] = {LANE_BYTES{tb_take[b]}} &
+          tb_nom_be[b*LANE_BYTES+:LANE_BYTES];
+      wq_push_data[b*WORD_BITS+:WORD_BITS] = {WORD_BITS{tb_take[b]}} &
+          tb_nom_data[b*WORD_BITS+:WORD_BITS];
+      for (p = 0; p < NW; p = p + 1) begin
+        push_hit = wr_accept[p] && wr_bank[p*BANK_W+:BANK_W] == b[BANK_W-1:0];
         wq_push[b] = wq_push[b] | push_hit;
         wq_push_tag[b*TAG_W+:TAG_W] = wq_push_tag[b*TAG_W+:TAG_W] |
-            ({TAG_W{push_hit}} & req_tag[r*TAG_W+:TAG_W]);
+            ({TAG_W{push_hit}} & wr_tag[p*TAG_W+:TAG_W]);
         wq_push_row[b*ROW_W+:ROW_W] = wq_push_row[b*ROW_W+:ROW_W] |
-            ({ROW_W{push_hit}} & req_row[r*ROW_W+:ROW_W]);
+            ({ROW_W{push_hit}} & wr_row[p*ROW_W+:ROW_W]);
         wq_push_be[b*LANE_BYTES+:LANE_BYTES] = wq_push_be[b*LANE_BYTES+:LANE_BYTES] |
-            ({LANE_BYTES{push_hit}} & req_be[r*LANE_BYTES+:LANE_BYTES]);
+            ({LANE_BYTES{push_hit}} & wr_be[p*LANE_BYTES+:LANE_BYTES]);
         wq_push_data[b*WORD_BITS+:WORD_BITS] = wq_push_data[b*WORD_BITS+:WORD_BITS] |
-            ({WORD_BITS{push_hit}} & req_data[r*WORD_BITS+:WORD_BITS]);
+            ({WORD_BITS{push_hit}} & wr_data[p*WORD_BITS+:WORD_BITS]);
       end
     end
   end
@@ -379,37 +450,45 @@ module dvr_wrbuf #(
   // is not zero, so a push into a full buffer is dropped.
   wire [TB_DEPTH-1:0] tb_free_sel = ~tb_valid_reg & (tb_valid_reg + 1'b1);
   wire [TB_DEPTH-1:0] tb_push_sel = tb_free_sel & {TB_DEPTH{ld_push}};
-  wire tb_push = |tb_push_sel;
-  wire [TB_DEPTH-1:0] tb_leave_sel = tb_cand_sel & {TB_DEPTH{tb_accept}};
+
+  assign tb_alloc = tb_push_sel;
 
   always @* begin : c_buffer
     integer i;
     integer j;
-    tb_valid_next  = (tb_valid_reg & ~tb_leave_sel) | tb_push_sel;
+    tb_valid_next  = (tb_valid_reg & ~tb_leave) | tb_push_sel;
 
-    // A new entry is younger than every other
+    // A new entry comes after every entry held
     tb_before_next = tb_before_reg;
+    tb_ahead_next  = tb_ahead_reg;
     for (i = 0; i < TB_DEPTH; i = i + 1) begin
       if (tb_push_sel[i]) begin
         for (j = 0; j < TB_DEPTH; j = j + 1) begin
           tb_before_next[i*TB_DEPTH+j] = 1'b0;
           tb_before_next[j*TB_DEPTH+i] = j != i;
+          tb_ahead_next[i*TB_DEPTH+j] = 1'b0;
+          tb_ahead_next[j*TB_DEPTH+i]  = j != i && tb_valid_reg[j] &&
+              tb_tag_reg[j*TAG_W+:TAG_W] == ld_tag && tb_group_reg[j*GRP_W+:GRP_W] == ld_group;
         end
       end
     end
 
-    tb_free_next = tb_free_reg - {{(TB_CNT_W - 1) {1'b0}}, tb_push} +
-        {{(TB_CNT_W - 1) {1'b0}}, tb_accept};
+    tb_free_next = {TB_CNT_W{1'b0}};
+    for (i = 0; i < TB_DEPTH; i = i + 1) begin
+      tb_free_next = tb_free_next + {{(TB_CNT_W - 1) {1'b0}}, ~tb_valid_next[i]};
+    end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tb_valid_reg  <= {TB_DEPTH{1'b0}};
       tb_before_reg <= {TB_DEPTH * TB_DEPTH{1'b0}};
+      tb_ahead_reg  <= {TB_DEPTH * TB_DEPTH{1'b0}};
       tb_free_reg   <= TB_EMPTY;
     end else begin
       tb_valid_reg  <= tb_valid_next;
       tb_before_reg <= tb_before_next;
+      tb_ahead_reg  <= tb_ahead_next;
       tb_free_reg   <= tb_free_next;
     end
   end
@@ -423,9 +502,9 @@ module dvr_wrbuf #(
         tb_group_reg[i*GRP_W+:GRP_W] <= ld_group;
         tb_last_reg[i] <= ld_last;
         tb_bank_reg[i*BANK_W+:BANK_W] <= ld_bank;
-        tb_row_reg[i] <= ld_row;
-        tb_be_reg[i] <= ld_be;
-        tb_data_reg[i] <= ld_data;
+        tb_row_reg[i*ROW_W+:ROW_W] <= ld_row;
+        tb_be_reg[i*LANE_BYTES+:LANE_BYTES] <= ld_be;
+        tb_data_reg[i*WORD_BITS+:WORD_BITS] <= ld_data;
       end
     end
   end

@@ -27,11 +27,12 @@ module dvr_chain_chk #(
     ld_drop,
     ld_tag_ready,
     tb_free,
-    tb_cand_valid,
-    tb_cand_tag,
-    tb_cand_ok,
-    tb_cand_word,
-    tb_accept,
+    tb_valid,
+    tb_alloc,
+    tb_tag,
+    tb_clear,
+    tb_leave,
+    tb_word,
     valid_reg,
     committed_reg,
     closed_reg,
@@ -60,11 +61,12 @@ module dvr_chain_chk #(
   input logic ld_drop;
   input logic [NSLOT-1:0] ld_tag_ready;
   input logic [3:0] tb_free;
-  input logic tb_cand_valid;
-  input logic [TAG_W-1:0] tb_cand_tag;
-  input logic tb_cand_ok;
-  input logic [WORD_W-1:0] tb_cand_word;
-  input logic tb_accept;
+  input logic [TB_DEPTH-1:0] tb_valid;
+  input logic [TB_DEPTH-1:0] tb_alloc;
+  input logic [TB_DEPTH*TAG_W-1:0] tb_tag;
+  input logic [TB_DEPTH-1:0] tb_clear;
+  input logic [TB_DEPTH-1:0] tb_leave;
+  input logic [TB_DEPTH*WORD_W-1:0] tb_word;
   input logic [NSLOT-1:0] valid_reg;
   input logic [NSLOT-1:0] committed_reg;
   input logic [NSLOT*NGRP-1:0] closed_reg;
@@ -104,11 +106,31 @@ module dvr_chain_chk #(
     end
   end
 
+  // LOAD TAG READINESS
+  // Walking the ranks from head, a tag is ready while the free entries
+  // outnumber the open slots met before it.
+  logic [NSLOT-1:0] ready_rule;
+
+  always_comb begin
+    int open_seen;
+    open_seen  = 0;
+    ready_rule = '0;
+    for (int r = 0; r < NSLOT; r++) begin
+      logic [TAG_W-1:0] t;
+      t = head_reg + TAG_W'(r);
+      ready_rule[t] = valid_reg[t] && (int'(tb_free) > open_seen);
+      if (valid_reg[t] && !(&closed_reg[t*NGRP+:NGRP])) open_seen++;
+    end
+  end
+
   // RESET
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |->
       !s_iss_ready && rd_req == '0 && rd_drop == '0 && wr_req == '0 && wr_drop == '0 &&
-      !ld_push && !ld_drop && ld_tag_ready == '0 && !tb_cand_ok);
+      !ld_push && !ld_drop && ld_tag_ready == '0);
+
+  a_reset_tb_clear :
+  assert property (@(posedge clk) !rst_n |=> tb_clear == '0);
 
   // ISSUE ORDER
   a_issue_free_slot :
@@ -147,6 +169,9 @@ module dvr_chain_chk #(
   a_ld_tag_ready_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) (ld_tag_ready & ~valid_reg) == '0);
 
+  a_ld_tag_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_tag_ready == ready_rule);
+
   a_ld_push_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       ld_push |-> ld_valid && ld_tag_ready[ld_tag] && !ld_drop);
@@ -154,13 +179,33 @@ module dvr_chain_chk #(
   a_ld_drop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ld_drop |-> ld_valid);
 
-  // TRANSFER BUFFER CANDIDATE
-  a_tb_accept_ok :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_accept |-> tb_cand_ok);
+  // TRANSFER BUFFER FLAGS
+  logic [TB_DEPTH-1:0] tb_in_flight;
 
-  a_tb_ok_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tb_cand_ok |-> tb_cand_valid && valid_reg[tb_cand_tag]);
+  logic push_in_flight;
+
+  always_comb begin
+    for (int e = 0; e < TB_DEPTH; e++) tb_in_flight[e] = valid_reg[tb_tag[e*TAG_W+:TAG_W]];
+    push_in_flight = ld_push && valid_reg[ld_tag];
+  end
+
+  for (genvar e = 0; e < TB_DEPTH; e++) begin : g_tb
+    a_tb_clear_late :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_clear[e] |-> $past(
+        (tb_alloc[e] && push_in_flight) ||
+        (tb_valid[e] && !tb_alloc[e] && !tb_leave[e] && tb_in_flight[e])
+    ));
+
+    a_tb_leave_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_leave[e] |-> tb_valid[e] && tb_clear[e]);
+
+    for (genvar f = e + 1; f < TB_DEPTH; f++) begin : g_pair
+      a_tb_one_leave_per_word :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tb_leave[e] && tb_leave[f] |->
+          tb_word[e*WORD_W+:WORD_W] != tb_word[f*WORD_W+:WORD_W]);
+    end
+  end
 
   // READ PORTS
   for (genvar p = 0; p < NR; p++) begin : g_rd
@@ -188,10 +233,12 @@ module dvr_chain_chk #(
           |-> wr_tag[p*TAG_W+:TAG_W] == wr_tag[q*TAG_W+:TAG_W]);
     end
 
-    a_one_writer_per_word_tb :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        wr_accept[p] && tb_accept && wr_word[p*WORD_W+:WORD_W] == tb_cand_word
-        |-> wr_tag[p*TAG_W+:TAG_W] == tb_cand_tag);
+    for (genvar e = 0; e < TB_DEPTH; e++) begin : g_tb
+      a_one_writer_per_word_tb :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          wr_accept[p] && tb_leave[e] && wr_word[p*WORD_W+:WORD_W] == tb_word[e*WORD_W+:WORD_W]
+          |-> wr_tag[p*TAG_W+:TAG_W] == tb_tag[e*TAG_W+:TAG_W]);
+    end
   end
 
   // SLOT LIFE

@@ -25,10 +25,10 @@ module dvr_chaining_chk #(
     s_wr_group,
     s_wr_last,
     wr_drop,
-    tb_accept,
-    tb_cand_tag,
-    tb_cand_group,
-    tb_cand_last
+    tb_leave,
+    tb_tag,
+    tb_group,
+    tb_last
 );
   `include "dvr_defs.vh"
 
@@ -53,10 +53,10 @@ module dvr_chaining_chk #(
   input logic [NW*GRP_W-1:0] s_wr_group;
   input logic [NW-1:0] s_wr_last;
   input logic [NW-1:0] wr_drop;
-  input logic tb_accept;
-  input logic [TAG_W-1:0] tb_cand_tag;
-  input logic [GRP_W-1:0] tb_cand_group;
-  input logic tb_cand_last;
+  input logic [TB_DEPTH-1:0] tb_leave;
+  input logic [TB_DEPTH*TAG_W-1:0] tb_tag;
+  input logic [TB_DEPTH*GRP_W-1:0] tb_group;
+  input logic [TB_DEPTH-1:0] tb_last;
 
   // SCOREBOARD FLOPS
   logic [NSLOT-1:0] slot_valid;
@@ -172,8 +172,10 @@ module dvr_chaining_chk #(
         closing[{s_wr_tag[p*TAG_W+:TAG_W], s_wr_group[p*GRP_W+:GRP_W]}] = 1'b1;
       end
     end
-    if (tb_accept && tb_cand_last) begin
-      closing[{tb_cand_tag, tb_cand_group}] = 1'b1;
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      if (tb_leave[e] && tb_last[e]) begin
+        closing[{tb_tag[e*TAG_W+:TAG_W], tb_group[e*GRP_W+:GRP_W]}] = 1'b1;
+      end
     end
   end
 

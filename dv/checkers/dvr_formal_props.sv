@@ -48,10 +48,10 @@ module dvr_formal_props #(
     wr_be,
     ld_push,
     ld_be,
-    tb_accept,
-    tb_cand_tag,
-    tb_cand_group,
-    tb_cand_last
+    tb_leave,
+    tb_tag,
+    tb_group,
+    tb_last
 );
   `include "dvr_defs.vh"
 
@@ -107,10 +107,10 @@ module dvr_formal_props #(
   input logic [NW*DBYTES-1:0] wr_be;
   input logic ld_push;
   input logic [DBYTES-1:0] ld_be;
-  input logic tb_accept;
-  input logic [TAG_W-1:0] tb_cand_tag;
-  input logic [GRP_W-1:0] tb_cand_group;
-  input logic tb_cand_last;
+  input logic [TB_DEPTH-1:0] tb_leave;
+  input logic [TB_DEPTH*TAG_W-1:0] tb_tag;
+  input logic [TB_DEPTH*GRP_W-1:0] tb_group;
+  input logic [TB_DEPTH-1:0] tb_last;
 
   // DESIGN STATE
   // Lane 0 stands for every lane, since the top checker holds them equal.
@@ -122,8 +122,8 @@ module dvr_formal_props #(
   logic [BANKS*ROW_W-1:0] bank_wr_row;
   logic [BANKS*LANE_BITS-1:0] bank_wr_data;
   logic [BANKS*LANE_BYTES-1:0] bank_wr_be;
-  logic [LANE_BITS-1:0] tb_cand_data;
-  logic [LANE_BYTES-1:0] tb_cand_be;
+  logic [TB_DEPTH*LANE_BITS-1:0] tb_data;
+  logic [TB_DEPTH*LANE_BYTES-1:0] tb_be;
 
   assign valid_reg = u_chain.valid_reg;
   assign committed_reg = u_chain.committed_reg;
@@ -133,8 +133,8 @@ module dvr_formal_props #(
   assign bank_wr_row = g_lane[0].u_lane.bank_wr_row;
   assign bank_wr_data = g_lane[0].u_lane.bank_wr_data;
   assign bank_wr_be = g_lane[0].u_lane.bank_wr_be;
-  assign tb_cand_data = g_lane[0].u_lane.u_wrbuf.tb_cand_data;
-  assign tb_cand_be = g_lane[0].u_lane.u_wrbuf.tb_cand_be;
+  assign tb_data = g_lane[0].u_lane.u_wrbuf.tb_data_reg;
+  assign tb_be = g_lane[0].u_lane.u_wrbuf.tb_be_reg;
 
   // WATCHED WORD, OPERAND AND LOAD GROUP
   // The proofs leave these free and constant, so a property shown for the
@@ -319,8 +319,8 @@ module dvr_formal_props #(
   logic [NW-1:0] wr_take;
   logic [NW-1:0] wr_hit;
   logic [NW*BANK_W-1:0] wr_bank_model;
-  logic tb_hit;
-  logic [BANK_W-1:0] tb_bank_model;
+  logic [TB_DEPTH-1:0] tb_hit;
+  logic [TB_DEPTH*BANK_W-1:0] tb_bank_model;
   logic [NSLOT-1:0] accept_now;
   logic [NSLOT-1:0] close_now;
   logic [CNT_W-1:0] hit_count;
@@ -343,13 +343,16 @@ module dvr_formal_props #(
         hit_count = hit_count + 1'b1;
       end
     end
-    full = full_word(vd_reg_q[tb_cand_tag], tb_cand_group);
-    tb_hit = tb_accept && full == watch_full;
-    tb_bank_model = map_bank(WORD_W'(full));
-    if (tb_hit) begin
-      accept_now[tb_cand_tag] = 1'b1;
-      close_now[tb_cand_tag] = close_now[tb_cand_tag] | tb_cand_last;
-      hit_count = hit_count + 1'b1;
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      tag = tb_tag[e*TAG_W+:TAG_W];
+      full = full_word(vd_reg_q[tag], tb_group[e*GRP_W+:GRP_W]);
+      tb_hit[e] = tb_leave[e] && full == watch_full;
+      tb_bank_model[e*BANK_W+:BANK_W] = map_bank(WORD_W'(full));
+      if (tb_hit[e]) begin
+        accept_now[tag] = 1'b1;
+        close_now[tag] = close_now[tag] | tb_last[e];
+        hit_count = hit_count + 1'b1;
+      end
     end
   end
 
@@ -453,12 +456,19 @@ module dvr_formal_props #(
   assign bank_hit = bank_wr_en[watch_bank] && bank_wr_row[watch_bank*ROW_W+:ROW_W] == watch_row;
   assign bank_data = bank_wr_data[watch_bank*LANE_BITS+:LANE_BITS];
   assign bank_be = bank_wr_be[watch_bank*LANE_BYTES+:LANE_BYTES];
-  assign write_pick = pick_write && !write_valid_q && (|wr_hit || tb_hit);
+  assign write_pick = pick_write && !write_valid_q && (|wr_hit || |tb_hit);
 
   always_comb begin
-    pick_tag  = tb_cand_tag;
-    pick_data = tb_cand_data;
-    pick_be   = tb_cand_be;
+    pick_tag  = '0;
+    pick_data = '0;
+    pick_be   = '0;
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      if (tb_hit[e]) begin
+        pick_tag  = tb_tag[e*TAG_W+:TAG_W];
+        pick_data = tb_data[e*LANE_BITS+:LANE_BITS];
+        pick_be   = tb_be[e*LANE_BYTES+:LANE_BYTES];
+      end
+    end
     for (int p = NW - 1; p >= 0; p--) begin
       if (wr_hit[p]) begin
         pick_tag  = s_wr_tag[p*TAG_W+:TAG_W];
@@ -482,10 +492,26 @@ module dvr_formal_props #(
   logic [LANE_BYTES-1:0] load_be_q;
   logic load_pick;
   logic [LANE_BITS-1:0] load_mask;
+  logic [LANE_BITS-1:0] leave_data;
+  logic [LANE_BYTES-1:0] leave_be;
 
-  assign load_push  = ld_push && s_ld_tag == watch_ld_tag && s_ld_group == watch_ld_group;
-  assign load_leave = tb_accept && tb_cand_tag == watch_ld_tag && tb_cand_group == watch_ld_group;
-  assign load_pick  = pick_load && !load_valid_q && load_push;
+  assign load_push = ld_push && s_ld_tag == watch_ld_tag && s_ld_group == watch_ld_group;
+  assign load_pick = pick_load && !load_valid_q && load_push;
+
+  // Returns of one group share a bank, so at most one of them leaves per cycle
+  always_comb begin
+    load_leave = 1'b0;
+    leave_data = '0;
+    leave_be   = '0;
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      if (tb_leave[e] && tb_tag[e*TAG_W+:TAG_W] == watch_ld_tag &&
+          tb_group[e*GRP_W+:GRP_W] == watch_ld_group) begin
+        load_leave = 1'b1;
+        leave_data = tb_data[e*LANE_BITS+:LANE_BITS];
+        leave_be   = tb_be[e*LANE_BYTES+:LANE_BYTES];
+      end
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < LANE_BYTES; k++) begin
@@ -636,7 +662,10 @@ module dvr_formal_props #(
     logic [CNT_W-1:0] takers;
     bank_shared = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      takers = CNT_W'(tb_accept && tb_bank_model == BANK_W'(b));
+      takers = '0;
+      for (int e = 0; e < TB_DEPTH; e++) begin
+        takers = takers + CNT_W'(tb_leave[e] && tb_bank_model[e*BANK_W+:BANK_W] == BANK_W'(b));
+      end
       for (int p = 0; p < NW; p++) begin
         takers = takers + CNT_W'(wr_take[p] && wr_bank_model[p*BANK_W+:BANK_W] == BANK_W'(b));
       end
@@ -680,7 +709,7 @@ module dvr_formal_props #(
   a_buffer_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(load_valid_q && load_leave && load_ahead_q == '0) ||
-      (tb_cand_be == load_be_q && ((tb_cand_data ^ load_data_q) & load_mask) == '0));
+      (leave_be == load_be_q && ((leave_data ^ load_data_q) & load_mask) == '0));
 
   // PROGRESS
   for (genvar p = 0; p < NR; p++) begin : g_progress

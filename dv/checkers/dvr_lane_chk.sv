@@ -19,9 +19,10 @@ module dvr_lane_chk #(
     wr_bank,
     wr_accept,
     tb_free,
-    tb_cand_valid,
-    tb_cand_ok,
-    tb_accept,
+    tb_valid,
+    tb_alloc,
+    tb_clear,
+    tb_leave,
     bank_rd_en,
     bank_rd_row,
     bank_wr_en,
@@ -41,9 +42,10 @@ module dvr_lane_chk #(
   input logic [NW*BANK_W-1:0] wr_bank;
   input logic [NW-1:0] wr_accept;
   input logic [FREE_W-1:0] tb_free;
-  input logic tb_cand_valid;
-  input logic tb_cand_ok;
-  input logic tb_accept;
+  input logic [TB_DEPTH-1:0] tb_valid;
+  input logic [TB_DEPTH-1:0] tb_alloc;
+  input logic [TB_DEPTH-1:0] tb_clear;
+  input logic [TB_DEPTH-1:0] tb_leave;
   input logic [BANKS-1:0] bank_rd_en;
   input logic [BANKS*ROW_W-1:0] bank_rd_row;
   input logic [BANKS-1:0] bank_wr_en;
@@ -80,8 +82,12 @@ module dvr_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (rd_drop & ~rd_grant) == '0);
   a_wr_accept_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (wr_accept & ~wr_req) == '0);
-  a_tb_accept_candidate :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_accept |-> tb_cand_valid && tb_cand_ok);
+  a_tb_leave_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n) (tb_leave & ~(tb_valid & tb_clear)) == '0);
+  a_tb_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      tb_alloc
+  ) && (tb_alloc & tb_valid) == '0);
   a_tb_free_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(tb_free) <= TB_DEPTH);
 

@@ -57,7 +57,7 @@ module dvr_top_chk #(
     m_err_valid,
     m_err_code,
     rd_drop,
-    tb_cand_valid
+    tb_valid
 );
   `include "dvr_defs.vh"
 
@@ -112,7 +112,7 @@ module dvr_top_chk #(
   input logic [NSRC-1:0] m_err_valid;
   input logic [NSRC*ERR_W-1:0] m_err_code;
   input logic [NR-1:0] rd_drop;
-  input logic tb_cand_valid;
+  input logic [TB_DEPTH-1:0] tb_valid;
 
   logic kill_taken;
   logic [NR-1:0] rd_taken;
@@ -234,18 +234,24 @@ module dvr_top_chk #(
     a_tb_free :
     assert property (@(posedge clk) disable iff (!rst_n)
         g_lane[l].u_lane.tb_free == g_lane[0].u_lane.tb_free);
-    a_tb_cand_valid :
+    a_tb_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
-        g_lane[l].u_lane.tb_cand_valid == g_lane[0].u_lane.tb_cand_valid);
-    a_tb_cand :
+        g_lane[l].u_lane.tb_valid == g_lane[0].u_lane.tb_valid);
+    a_tb_alloc :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tb_cand_valid |->
-        (g_lane[l].u_lane.tb_cand_tag == g_lane[0].u_lane.tb_cand_tag)
-        && (g_lane[l].u_lane.tb_cand_group == g_lane[0].u_lane.tb_cand_group)
-        && (g_lane[l].u_lane.tb_cand_last == g_lane[0].u_lane.tb_cand_last));
-    a_tb_accept :
+        g_lane[l].u_lane.tb_alloc == g_lane[0].u_lane.tb_alloc);
+    a_tb_leave :
     assert property (@(posedge clk) disable iff (!rst_n)
-        g_lane[l].u_lane.tb_accept == g_lane[0].u_lane.tb_accept);
+        g_lane[l].u_lane.tb_leave == g_lane[0].u_lane.tb_leave);
+    for (genvar e = 0; e < TB_DEPTH; e++) begin : g_entry
+      a_tb_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tb_valid[e] |->
+          (g_lane[l].u_lane.tb_tag[e*TAG_W+:TAG_W] == g_lane[0].u_lane.tb_tag[e*TAG_W+:TAG_W])
+          && (g_lane[l].u_lane.tb_group[e*GRP_W+:GRP_W]
+              == g_lane[0].u_lane.tb_group[e*GRP_W+:GRP_W])
+          && (g_lane[l].u_lane.tb_last[e] == g_lane[0].u_lane.tb_last[e]));
+    end
     a_tag_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
         g_lane[l].u_lane.tag_busy == g_lane[0].u_lane.tag_busy);

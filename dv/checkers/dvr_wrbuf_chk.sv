@@ -12,77 +12,171 @@ module dvr_wrbuf_chk #(
     rst_n,
     wr_req,
     wr_bank,
+    wr_age,
     wr_accept,
     ld_push,
     ld_tag,
     ld_group,
+    ld_last,
+    ld_bank,
+    ld_row,
+    ld_be,
+    ld_data,
     tb_free,
-    tb_cand_valid,
-    tb_cand_tag,
-    tb_cand_group,
+    tb_valid,
+    tb_alloc,
+    tb_tag,
+    tb_group,
+    tb_last,
     head_tag,
-    tb_cand_ok,
-    tb_accept,
+    tb_clear,
+    tb_leave,
     tag_busy,
     bank_wr_en,
     wq_count_reg,
     wq_valid_reg,
     wq_tag_reg,
     wq_push,
+    wq_push_row,
+    wq_push_be,
+    wq_push_data,
     wq_pop,
-    tb_valid_reg,
-    tb_push_sel,
-    tb_cand_sel,
-    tb_cand_bank
+    tb_valid_reg
 );
   `include "dvr_defs.vh"
 
   localparam integer WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam integer NQ = BANKS * WQ_DEPTH;
   localparam integer TB_CNT_W = $clog2(TB_DEPTH + 1);
+  localparam integer WORD_BITS = 8 * LANE_BYTES;
+  localparam integer WAIT_W = 8;
 
   input logic clk;
   input logic rst_n;
   input logic [NW-1:0] wr_req;
   input logic [NW*BANK_W-1:0] wr_bank;
+  input logic [NW*TAG_W-1:0] wr_age;
   input logic [NW-1:0] wr_accept;
   input logic ld_push;
   input logic [TAG_W-1:0] ld_tag;
   input logic [GRP_W-1:0] ld_group;
+  input logic ld_last;
+  input logic [BANK_W-1:0] ld_bank;
+  input logic [ROW_W-1:0] ld_row;
+  input logic [LANE_BYTES-1:0] ld_be;
+  input logic [WORD_BITS-1:0] ld_data;
   input logic [TB_CNT_W-1:0] tb_free;
-  input logic tb_cand_valid;
-  input logic [TAG_W-1:0] tb_cand_tag;
-  input logic [GRP_W-1:0] tb_cand_group;
+  input logic [TB_DEPTH-1:0] tb_valid;
+  input logic [TB_DEPTH-1:0] tb_alloc;
+  input logic [TB_DEPTH*TAG_W-1:0] tb_tag;
+  input logic [TB_DEPTH*GRP_W-1:0] tb_group;
+  input logic [TB_DEPTH-1:0] tb_last;
   input logic [TAG_W-1:0] head_tag;
-  input logic tb_cand_ok;
-  input logic tb_accept;
+  input logic [TB_DEPTH-1:0] tb_clear;
+  input logic [TB_DEPTH-1:0] tb_leave;
   input logic [NSLOT-1:0] tag_busy;
   input logic [BANKS-1:0] bank_wr_en;
   input logic [BANKS*WQ_CNT_W-1:0] wq_count_reg;
   input logic [NQ-1:0] wq_valid_reg;
   input logic [NQ*TAG_W-1:0] wq_tag_reg;
   input logic [BANKS-1:0] wq_push;
+  input logic [BANKS*ROW_W-1:0] wq_push_row;
+  input logic [BANKS*LANE_BYTES-1:0] wq_push_be;
+  input logic [BANKS*WORD_BITS-1:0] wq_push_data;
   input logic [BANKS-1:0] wq_pop;
   input logic [TB_DEPTH-1:0] tb_valid_reg;
-  input logic [TB_DEPTH-1:0] tb_push_sel;
-  input logic [TB_DEPTH-1:0] tb_cand_sel;
-  input logic [BANK_W-1:0] tb_cand_bank;
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> wr_accept == '0 && !tb_accept && tb_free == '0 &&
+  assert property (@(posedge clk) !rst_n |-> wr_accept == '0 && tb_leave == '0 && tb_free == '0 &&
                    bank_wr_en == '0);
 
   // REQUESTS
   a_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) ld_push |-> tb_free != '0);
 
-  a_tb_accept_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_accept |-> tb_cand_valid && tb_cand_ok);
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) ld_push |-> $onehot(
+      tb_alloc
+  ) && (tb_alloc & tb_valid_reg) == '0);
+
+  a_alloc_only_on_push :
+  assert property (@(posedge clk) disable iff (!rst_n) !ld_push |-> tb_alloc == '0);
 
   for (genvar p = 0; p < NW; p++) begin : g_port
     a_wr_accept_asked :
     assert property (@(posedge clk) disable iff (!rst_n) wr_accept[p] |-> wr_req[p]);
+  end
+
+  // The flag of an entry is a flop of the previous cycle's state, so it can
+  // only name an entry that was held then and stayed, or was written then.
+  for (genvar e = 0; e < TB_DEPTH; e++) begin : g_flag
+    env_clear_held :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_clear[e] |-> $past(
+        tb_alloc[e] || (tb_valid_reg[e] && !tb_leave[e])
+    ));
+  end
+
+  // TRANSFER BUFFER SHADOW
+  // Each entry as seen at the load push, with its arrival number.
+  logic [TB_DEPTH-1:0] shadow_valid;
+  logic [TAG_W-1:0] shadow_tag[TB_DEPTH];
+  logic [GRP_W-1:0] shadow_group[TB_DEPTH];
+  logic shadow_last[TB_DEPTH];
+  logic [BANK_W-1:0] shadow_bank[TB_DEPTH];
+  logic [ROW_W-1:0] shadow_row[TB_DEPTH];
+  logic [LANE_BYTES-1:0] shadow_be[TB_DEPTH];
+  logic [WORD_BITS-1:0] shadow_data[TB_DEPTH];
+  longint unsigned shadow_seq[TB_DEPTH];
+  longint unsigned arrivals;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid <= '0;
+      arrivals <= 0;
+    end else begin
+      for (int i = 0; i < TB_DEPTH; i++) begin
+        if (tb_leave[i]) shadow_valid[i] <= 1'b0;
+        if (tb_alloc[i]) begin
+          shadow_valid[i] <= 1'b1;
+          shadow_tag[i]   <= ld_tag;
+          shadow_group[i] <= ld_group;
+          shadow_last[i]  <= ld_last;
+          shadow_bank[i]  <= ld_bank;
+          shadow_row[i]   <= ld_row;
+          shadow_be[i]    <= ld_be;
+          shadow_data[i]  <= ld_data;
+          shadow_seq[i]   <= arrivals;
+        end
+      end
+      if (|tb_alloc) arrivals <= arrivals + 1;
+    end
+  end
+
+  // ELIGIBILITY AND RANK
+  logic [TB_DEPTH-1:0] eligible;
+  logic [TAG_W-1:0] rank[TB_DEPTH];
+  logic [BANKS-1:0] bank_room;
+  logic [BANKS-1:0] bank_wanted;  // an eligible entry maps to the bank
+
+  always_comb begin
+    for (int i = 0; i < TB_DEPTH; i++) begin
+      rank[i] = shadow_tag[i] - head_tag;
+      eligible[i] = shadow_valid[i] && tb_clear[i];
+      for (int j = 0; j < TB_DEPTH; j++) begin
+        if (shadow_valid[j] && shadow_tag[j] == shadow_tag[i] &&
+            shadow_group[j] == shadow_group[i] && shadow_seq[j] < shadow_seq[i]) begin
+          eligible[i] = 1'b0;
+        end
+      end
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      bank_room[b]   = wq_count_reg[b*WQ_CNT_W+:WQ_CNT_W] < WQ_DEPTH;
+      bank_wanted[b] = 1'b0;
+      for (int i = 0; i < TB_DEPTH; i++) begin
+        if (eligible[i] && shadow_bank[i] == BANK_W'(b)) bank_wanted[b] = 1'b1;
+      end
+    end
   end
 
   // BANK QUEUES
@@ -99,7 +193,9 @@ module dvr_wrbuf_chk #(
       for (int p = 0; p < NW; p++) begin
         if (wr_accept[p] && wr_bank[p*BANK_W+:BANK_W] == b) accepts++;
       end
-      if (tb_accept && tb_cand_bank == b) accepts++;
+      for (int i = 0; i < TB_DEPTH; i++) begin
+        if (tb_leave[i] && shadow_bank[i] == b) accepts++;
+      end
     end
 
     a_one_accept :
@@ -119,62 +215,112 @@ module dvr_wrbuf_chk #(
 
     a_valid_within_count :
     assert property (@(posedge clk) disable iff (!rst_n) held <= count);
+
+    // A held return whose flag is set never waits behind a blocked one: its
+    // bank takes a write whenever the queue has room.
+    a_clear_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_wanted[b] && bank_room[b] |-> wq_push[b]);
   end
 
-  // TRANSFER BUFFER SHADOW
-  // Each entry's tag, group and arrival number as seen at the load push.
-  logic [TB_DEPTH-1:0] shadow_valid;
-  logic [TAG_W-1:0] shadow_tag[TB_DEPTH];
-  logic [GRP_W-1:0] shadow_group[TB_DEPTH];
-  longint unsigned shadow_seq[TB_DEPTH];
-  longint unsigned arrivals;
+  // LEAVING ENTRIES
+  logic [TB_DEPTH-1:0] leave_order_ok;
+  logic [TB_DEPTH-1:0] leave_oldest_ok;
+  logic [TB_DEPTH-1:0] leave_port_ok;
+  logic [TB_DEPTH-1:0] leave_payload_ok;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      shadow_valid <= '0;
-      arrivals <= 0;
-    end else begin
-      for (int i = 0; i < TB_DEPTH; i++) begin
-        if (tb_accept && tb_cand_sel[i]) shadow_valid[i] <= 1'b0;
-        if (tb_push_sel[i]) begin
-          shadow_valid[i] <= 1'b1;
-          shadow_tag[i]   <= ld_tag;
-          shadow_group[i] <= ld_group;
-          shadow_seq[i]   <= arrivals;
+  always_comb begin
+    for (int i = 0; i < TB_DEPTH; i++) begin
+      leave_order_ok[i]  = 1'b1;
+      leave_oldest_ok[i] = 1'b1;
+      leave_port_ok[i]   = 1'b1;
+      for (int j = 0; j < TB_DEPTH; j++) begin
+        if (shadow_valid[j] && shadow_tag[j] == shadow_tag[i] &&
+            shadow_group[j] == shadow_group[i] && shadow_seq[j] < shadow_seq[i]) begin
+          leave_order_ok[i] = 1'b0;
+        end
+        if (j != i && eligible[j] && shadow_bank[j] == shadow_bank[i] &&
+            (rank[j] < rank[i] || (rank[j] == rank[i] && shadow_seq[j] < shadow_seq[i]))) begin
+          leave_oldest_ok[i] = 1'b0;
         end
       end
-      if (|tb_push_sel) arrivals <= arrivals + 1;
+      for (int p = 0; p < NW; p++) begin
+        if (wr_req[p] && wr_bank[p*BANK_W+:BANK_W] == shadow_bank[i] &&
+            wr_age[p*TAG_W+:TAG_W] <= rank[i]) begin
+          leave_port_ok[i] = 1'b0;
+        end
+      end
+      leave_payload_ok[i] = wq_push[shadow_bank[i]] &&
+          wq_push_row[shadow_bank[i]*ROW_W+:ROW_W] == shadow_row[i] &&
+          wq_push_be[shadow_bank[i]*LANE_BYTES+:LANE_BYTES] == shadow_be[i] &&
+          wq_push_data[shadow_bank[i]*WORD_BITS+:WORD_BITS] == shadow_data[i];
     end
   end
 
+  // OLDEST TAG WAIT
+  // Cycles an eligible entry of rank 0 has found its bank free of write
+  // ports with room in the queue and still not left. Only returns of the
+  // same tag that arrived earlier can go first, so the count stays below
+  // TB_DEPTH.
+  logic [WAIT_W-1:0] oldest_wait[TB_DEPTH];
+  logic [TB_DEPTH-1:0] oldest_passed;
+
+  always_comb begin
+    for (int i = 0; i < TB_DEPTH; i++) begin
+      logic port_took;
+      port_took = 1'b0;
+      for (int p = 0; p < NW; p++) begin
+        if (wr_accept[p] && wr_bank[p*BANK_W+:BANK_W] == shadow_bank[i]) port_took = 1'b1;
+      end
+      oldest_passed[i] = eligible[i] && rank[i] == '0 && !tb_leave[i] && !port_took &&
+          bank_room[shadow_bank[i]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < TB_DEPTH; i++) begin
+      if (!rst_n || !eligible[i] || rank[i] != '0 || tb_leave[i]) begin
+        oldest_wait[i] <= '0;
+      end else if (oldest_passed[i] && oldest_wait[i] != '1) begin
+        oldest_wait[i] <= oldest_wait[i] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < TB_DEPTH; e++) begin : g_entry
+    a_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shadow_valid[e] |-> tb_tag[e*TAG_W+:TAG_W] == shadow_tag[e] &&
+        tb_group[e*GRP_W+:GRP_W] == shadow_group[e] && tb_last[e] == shadow_last[e]);
+
+    a_leave_held :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_leave[e] |-> shadow_valid[e]);
+
+    a_leave_flagged :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_leave[e] |-> tb_clear[e]);
+
+    a_arrival_order :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_leave[e] |-> leave_order_ok[e]);
+
+    a_leave_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_leave[e] |-> leave_oldest_ok[e]);
+
+    a_leave_after_ports :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_leave[e] |-> leave_port_ok[e]);
+
+    a_leave_payload :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_leave[e] |-> leave_payload_ok[e]);
+
+    a_oldest_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) oldest_wait[e] < TB_DEPTH);
+  end
+
+  // COUNTS AND TAGS
   logic [TB_CNT_W-1:0] free_expected;
-  logic sel_ok;
-  logic order_ok;
-  logic oldest_ok;
-  logic fields_ok;
   logic [NSLOT-1:0] busy_expected;
 
   always_comb begin
     free_expected = TB_CNT_W'(TB_DEPTH - $countones(shadow_valid));
-    sel_ok = tb_cand_valid ? $onehot(tb_cand_sel) : tb_cand_sel == '0;
-    order_ok = 1'b1;
-    oldest_ok = 1'b1;
-    fields_ok = 1'b1;
-    for (int i = 0; i < TB_DEPTH; i++) begin
-      if (shadow_valid[i] && TAG_W'(shadow_tag[i] - head_tag) < TAG_W'(tb_cand_tag - head_tag)) begin
-        oldest_ok = 1'b0;
-      end
-      if (tb_cand_sel[i]) begin
-        if (shadow_tag[i] != tb_cand_tag || shadow_group[i] != tb_cand_group) fields_ok = 1'b0;
-        for (int j = 0; j < TB_DEPTH; j++) begin
-          if (shadow_valid[j] && shadow_tag[j] == shadow_tag[i] &&
-              shadow_group[j] == shadow_group[i] && shadow_seq[j] < shadow_seq[i]) begin
-            order_ok = 1'b0;
-          end
-        end
-      end
-    end
-
     busy_expected = '0;
     for (int e = 0; e < NQ; e++) begin
       if (wq_valid_reg[e]) busy_expected[wq_tag_reg[e*TAG_W+:TAG_W]] = 1'b1;
@@ -185,25 +331,11 @@ module dvr_wrbuf_chk #(
   end
 
   a_shadow_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_valid_reg == shadow_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_valid_reg == shadow_valid && tb_valid == shadow_valid);
 
   a_free_count :
   assert property (@(posedge clk) disable iff (!rst_n) tb_free == free_expected);
-
-  a_cand_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_cand_valid == (shadow_valid != '0));
-
-  a_cand_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) sel_ok);
-
-  a_cand_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_cand_valid |-> fields_ok);
-
-  a_cand_oldest_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_cand_valid |-> oldest_ok);
-
-  a_arrival_order :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_accept |-> order_ok);
 
   a_tag_busy :
   assert property (@(posedge clk) disable iff (!rst_n) tag_busy == busy_expected);

@@ -16,7 +16,6 @@ module tb #(
   localparam int STALL_LIMIT = 4000;
   localparam int WATCHDOG_CYCLES = 80000;
   localparam int MAX_ERRORS = 5;
-  localparam int MAX_BUFFER = 8;
 
   // DEVICE PORTS
   logic clk = 1'b0;
@@ -88,13 +87,13 @@ module tb #(
   logic [DBYTES-1:0] ld_be;
   logic [NSLOT-1:0] ld_tag_ready;
   logic [3:0] tb_free;
-  logic tb_cand_valid;
-  logic [TAG_W-1:0] tb_cand_tag;
-  logic [GRP_W-1:0] tb_cand_group;
-  logic tb_cand_last;
-  logic tb_cand_ok;
-  logic [TAG_W-1:0] tb_cand_age;
-  logic tb_accept;
+  logic [TB_DEPTH-1:0] tb_valid;
+  logic [TB_DEPTH-1:0] tb_alloc;
+  logic [TB_DEPTH*TAG_W-1:0] tb_tag;
+  logic [TB_DEPTH*GRP_W-1:0] tb_group;
+  logic [TB_DEPTH-1:0] tb_last;
+  logic [TB_DEPTH-1:0] tb_clear;
+  logic [TB_DEPTH-1:0] tb_leave;
   logic [NSLOT-1:0] tag_busy;
   logic [TAG_W-1:0] head_tag;
   logic [NSRC-1:0] err_valid;
@@ -220,14 +219,6 @@ module tb #(
     return 0;
   endfunction
 
-  function automatic int m_oldest_open();
-    int o = -1;
-    for (int s = 0; s < NSLOT; s++) begin
-      if (m_dest_open(s) && (o < 0 || m_seq[s] < m_seq[o])) o = s;
-    end
-    return o;
-  endfunction
-
   function automatic int m_oldest_uncommitted();
     int o = -1;
     for (int s = 0; s < NSLOT; s++) begin
@@ -331,13 +322,16 @@ module tb #(
     return 1;
   endfunction
 
+  // One free entry is kept for every open instruction older than the tag
+  function automatic int m_open_older(int t);
+    int n = 0;
+    for (int s = 0; s < NSLOT; s++) if (m_older(s, t) && m_dest_open(s)) n++;
+    return n;
+  endfunction
+
   function automatic logic [NSLOT-1:0] m_ld_ready();
     logic [NSLOT-1:0] ready;
-    int oldest;
-    oldest = m_oldest_open();
-    for (int t = 0; t < NSLOT; t++) begin
-      ready[t] = rst_n && m_valid[t] && (tb_free >= 2 || (tb_free == 1 && t == oldest));
-    end
+    for (int t = 0; t < NSLOT; t++) ready[t] = rst_n && m_valid[t] && tb_free > m_open_older(t);
     return ready;
   endfunction
 
@@ -401,12 +395,16 @@ module tb #(
   int q_tag[$];
   int q_life[$];
 
-  // Transfer buffer, in arrival order
-  int b_tag[$];
-  int b_group[$];
-  bit b_last[$];
-  int b_bank[$];
-  int cand_index;
+  // Transfer buffer entries, with an arrival number each
+  bit b_valid[TB_DEPTH];
+  int b_tag[TB_DEPTH];
+  int b_group[TB_DEPTH];
+  bit b_last[TB_DEPTH];
+  int b_bank[TB_DEPTH];
+  longint b_seq[TB_DEPTH];
+  longint b_seq_next;
+  int alloc_index;
+  bit b_clear_next[TB_DEPTH];  // tb_clear expected in the next cycle
 
   // Directed requests replace the random ones for one cycle
   bit random_on;
@@ -450,6 +448,10 @@ module tb #(
   int cov_reset;
   int cov_issue;
   int cov_reserved;
+  int cov_held_back;
+  int cov_overtake;
+  int cov_multi_leave;
+  int cov_blocked_entry;
   int cov_be[6];
   int cov_grant;
   int cov_accept;
@@ -459,37 +461,71 @@ module tb #(
   function automatic void lane_reset();
     q_tag.delete();
     q_life.delete();
-    b_tag.delete();
-    b_group.delete();
-    b_last.delete();
-    b_bank.delete();
+    for (int e = 0; e < TB_DEPTH; e++) b_valid[e] = 0;
     for (int p = 0; p < NR; p++) rd_hold[p] = 0;
+  endfunction
+
+  function automatic int tb_count();
+    int n = 0;
+    foreach (b_valid[e]) n += b_valid[e];
+    return n;
   endfunction
 
   // Lane outputs that come from its flops
   function automatic void lane_outputs();
-    int best_rank;
     tag_busy = '0;
     foreach (q_tag[i]) tag_busy[q_tag[i]] = 1'b1;
-    foreach (b_tag[i]) tag_busy[b_tag[i]] = 1'b1;
-    tb_free = 4'(MAX_BUFFER - b_tag.size());
-    cand_index = -1;
-    best_rank = NSLOT;
-    foreach (b_tag[i]) begin
-      if (m_rank(b_tag[i]) < best_rank) begin
-        best_rank  = m_rank(b_tag[i]);
-        cand_index = i;
+    tb_free  = 4'(TB_DEPTH - tb_count());
+    tb_valid = '0;
+    tb_tag   = '0;
+    tb_group = '0;
+    tb_last  = '0;
+    tb_alloc = '0;
+    tb_leave = '0;
+    // Free entries show stale fields, which the unit must ignore
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      if (!b_valid[e]) begin
+        tb_tag[e*TAG_W+:TAG_W] = TAG_W'($urandom);
+        tb_group[e*GRP_W+:GRP_W] = GRP_W'($urandom);
+        tb_last[e] = chance(50);
+        continue;
       end
+      tag_busy[b_tag[e]] = 1'b1;
+      tb_valid[e] = 1'b1;
+      tb_tag[e*TAG_W+:TAG_W] = TAG_W'(b_tag[e]);
+      tb_group[e*GRP_W+:GRP_W] = GRP_W'(b_group[e]);
+      tb_last[e] = b_last[e];
     end
-    tb_cand_valid = cand_index >= 0;
-    tb_cand_tag   = '0;
-    tb_cand_group = '0;
-    tb_cand_last  = 1'b0;
-    if (cand_index >= 0) begin
-      tb_cand_tag   = TAG_W'(b_tag[cand_index]);
-      tb_cand_group = GRP_W'(b_group[cand_index]);
-      tb_cand_last  = b_last[cand_index];
+  endfunction
+
+  // An entry may leave once its flag is set and no earlier return of its
+  // (tag, group) is still in the buffer.
+  function automatic bit tb_eligible(int e);
+    if (!b_valid[e] || !tb_clear[e]) return 0;
+    for (int f = 0; f < TB_DEPTH; f++) begin
+      if (b_valid[f] && b_tag[f] == b_tag[e] && b_group[f] == b_group[e] && b_seq[f] < b_seq[e])
+        return 0;
     end
+    return 1;
+  endfunction
+
+  function automatic int tb_rank(int t);
+    return int'(TAG_W'(t - head_tag));
+  endfunction
+
+  // Order of the bank pick: oldest tag, then earliest arrival
+  function automatic bit tb_first(int e, int f);
+    if (tb_rank(b_tag[e]) != tb_rank(b_tag[f])) return tb_rank(b_tag[e]) < tb_rank(b_tag[f]);
+    return b_seq[e] < b_seq[f];
+  endfunction
+
+  // WAW or WAR against the model state, or a tag no longer in flight
+  function automatic bit b_blocked(int e);
+    int t, word;
+    t = b_tag[e];
+    if (!m_valid[t]) return 1;
+    word = m_vd_reg[t] * WPR + b_group[e];
+    return m_writer_open(t, word) || m_reader_ahead(t, word);
   endfunction
 
   function automatic int pick_reg(int emul);
@@ -841,9 +877,23 @@ module tb #(
       if (best >= 0 && !bank_busy[b]) rd_grant[best] = 1'b1;
     end
 
+    // The push fills a random free entry
+    alloc_index = -1;
+    if (ld_push) begin
+      int count = 0;
+      for (int e = 0; e < TB_DEPTH; e++) begin
+        if (b_valid[e]) continue;
+        count++;
+        if ($urandom_range(count - 1) == 0) alloc_index = e;
+      end
+      if (alloc_index < 0) fail("load pushed into a full buffer");
+      else tb_alloc[alloc_index] = 1'b1;
+    end
+
+    // Per bank the buffer's nominee follows the write ports in age ties
     wr_accept = '0;
-    tb_accept = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
+      int nominee;
       bank_busy[b] = chance(20);
       best = -1;
       best_age = NSLOT;
@@ -853,11 +903,14 @@ module tb #(
           best_age = wr_age[p*TAG_W+:TAG_W];
         end
       end
-      if (tb_cand_ok && !tb_hold && cand_index >= 0 && b_bank[cand_index] == b && tb_cand_age < best_age) begin
-        best = NW;
+      nominee = -1;
+      for (int e = 0; e < TB_DEPTH; e++) begin
+        if (tb_hold || b_bank[e] != b || !tb_eligible(e)) continue;
+        if (nominee < 0 || tb_first(e, nominee)) nominee = e;
       end
+      if (nominee >= 0 && tb_rank(b_tag[nominee]) < best_age) best = NW + nominee;
       if (best >= 0 && !bank_busy[b]) begin
-        if (best == NW) tb_accept = 1'b1;
+        if (best >= NW) tb_leave[best-NW] = 1'b1;
         else wr_accept[best] = 1'b1;
       end
     end
@@ -865,12 +918,25 @@ module tb #(
 
   // CYCLE CHECK
   task automatic check_outputs();
-    int t, o, j, code, bank, row, word;
+    int t, o, j, n, code, bank, row, word;
     bit hazard;
     logic [NSLOT-1:0] ready;
 
     if (s_kill_ready || m_rb_valid || perf_iss_undo_stall || perf_rollback || perf_drain)
       fail("kill, rollback or undo output active");
+
+    // TRANSFER BUFFER FLAGS, ONE CYCLE BEHIND
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      if (tb_clear[e] !== b_clear_next[e])
+        fail($sformatf("tb_clear[%0d] = %b, model %b", e, tb_clear[e], b_clear_next[e]));
+      if (tb_alloc[e])
+        b_clear_next[e] = rst_n && ld_push && m_valid[ld_tag] &&
+            !m_writer_open(ld_tag, m_vd_reg[ld_tag] * WPR + ld_group) &&
+            !m_reader_ahead(ld_tag, m_vd_reg[ld_tag] * WPR + ld_group);
+      else
+        b_clear_next[e] = rst_n && b_valid[e] && !tb_leave[e] && !b_blocked(e);
+      if (rst_n && b_valid[e] && b_blocked(e)) cov_blocked_entry++;
+    end
 
     // STATUS REPORTS OF THE LAST CYCLE
     for (int n = 0; n < NSRC; n++) begin
@@ -890,7 +956,7 @@ module tb #(
 
     if (!rst_n) begin
       if (s_iss_ready || rd_req != 0 || rd_drop != 0 || rd_hazard != 0 || wr_req != 0 || wr_drop != 0 ||
-          ld_push || ld_drop || ld_tag_ready != 0 || tb_cand_ok)
+          ld_push || ld_drop || ld_tag_ready != 0)
         fail("output active in reset");
       return;
     end
@@ -1054,23 +1120,24 @@ module tb #(
         if (ld_be !== m_be(t, j, ld_elem_en))
           fail($sformatf("load be %h, model %h", ld_be, m_be(t, j, ld_elem_en)));
         if (tb_free == 1 && ld_push) cov_reserved++;
+        if (!ready[t] && tb_free != 0) cov_held_back++;
       end
     end
 
-    // TRANSFER BUFFER CANDIDATE
-    if (tb_cand_valid) begin
-      t = tb_cand_tag;
-      hazard = 1;
-      if (m_valid[t]) begin
-        word   = m_vd_reg[t] * WPR + tb_cand_group;
-        hazard = m_writer_open(t, word) || m_reader_ahead(t, word);
+    // TRANSFER BUFFER LEAVES
+    n = 0;
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      if (!tb_leave[e]) continue;
+      n++;
+      t = b_tag[e];
+      word = m_vd_reg[t] * WPR + b_group[e];
+      if (m_writer_open(t, word) || m_reader_ahead(t, word))
+        fail($sformatf("entry %0d tag %0d group %0d left under a hazard", e, t, b_group[e]));
+      for (int f = 0; f < TB_DEPTH; f++) begin
+        if (b_valid[f] && b_seq[f] < b_seq[e] && b_blocked(f)) cov_overtake++;
       end
-      if (tb_cand_ok !== !hazard)
-        fail($sformatf("tb_cand_ok %b for tag %0d group %0d", tb_cand_ok, t, tb_cand_group));
-      if (m_valid[t] && tb_cand_age != m_rank(t)) fail("tb_cand_age");
-    end else if (tb_cand_ok) begin
-      fail("tb_cand_ok without a candidate");
     end
+    if (n > 1) cov_multi_leave++;
   endtask
 
   // MODEL UPDATE AT THE CLOCK EDGE
@@ -1177,21 +1244,17 @@ module tb #(
       q_life.push_back($urandom_range(1, 4));
     end
 
-    if (tb_accept) begin
-      t = b_tag[cand_index];
-      j = b_group[cand_index];
-      word = m_vd_reg[t] * WPR + j;
-      if (m_writer_open(t, word) || m_reader_ahead(t, word))
-        fail($sformatf("buffered return of tag %0d left under a hazard", t));
+    // Buffer leaves, checked for hazards in check_outputs
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      if (!tb_leave[e]) continue;
+      t = b_tag[e];
+      j = b_group[e];
       cov_order_checks++;
       cov_accept++;
-      if (b_last[cand_index]) m_closed[t][j] = 1;
+      if (b_last[e]) m_closed[t][j] = 1;
       q_tag.push_back(t);
       q_life.push_back($urandom_range(1, 4));
-      b_tag.delete(cand_index);
-      b_group.delete(cand_index);
-      b_last.delete(cand_index);
-      b_bank.delete(cand_index);
+      b_valid[e] = 0;
     end
 
     if (last_ld_code > 0) begin
@@ -1204,10 +1267,14 @@ module tb #(
       j = ld_group;
       if (g_left[t][j] > 1) g_left[t][j]--;
       if (ld_last) m_ldlast[t][j] = 1;
-      b_tag.push_back(t);
-      b_group.push_back(j);
-      b_last.push_back(ld_last);
-      b_bank.push_back(ld_bank);
+      if (alloc_index >= 0) begin
+        b_valid[alloc_index] = 1;
+        b_tag[alloc_index]   = t;
+        b_group[alloc_index] = j;
+        b_last[alloc_index]  = ld_last;
+        b_bank[alloc_index]  = ld_bank;
+        b_seq[alloc_index]   = b_seq_next++;
+      end
     end
 
     // Write queue drain
@@ -1408,8 +1475,17 @@ module tb #(
           );
       end
     end
-    foreach (b_tag[i])
-    $display("buffer %0d: tag %0d group %0d last %0d", i, b_tag[i], b_group[i], b_last[i]);
+    foreach (b_valid[e]) begin
+      if (b_valid[e])
+        $display(
+            "buffer %0d: tag %0d group %0d last %0d seq %0d",
+            e,
+            b_tag[e],
+            b_group[e],
+            b_last[e],
+            b_seq[e]
+        );
+    end
     for (int p = 0; p < NR; p++)
     $display("read port %0d valid %0d hold %0d", p, rd_valid[p], rd_hold[p]);
   endfunction
@@ -1573,7 +1649,7 @@ module tb #(
     expect_load(l, 0, 1, ERR_NONE, "closing load return");
     expect_load(l, 0, 0, ERR_CLOSED, "load after the closing return");
     tb_hold = 0;
-    while (b_tag.size() != 0) step();
+    while (tb_count() != 0) step();
     expect_load(l, 0, 0, ERR_CLOSED, "load to a closed group");
     expect_write(0, l, 0, 1, '1, ERR_CLOSED, "write to a group closed by a load");
 
@@ -1600,6 +1676,71 @@ module tb #(
     idle(2);
   endtask
 
+  // A clear return leaves past a blocked one, and a younger load finds no
+  // entry while an older open load needs the last one
+  task automatic directed_buffer_checks();
+    int r, l1, l2, g, wait_cycles;
+    // r reads v8 to v15 and writes nothing
+    r = m_expected;
+    set_desc(r, 1, 0, 3, VLEN, 0, 1);
+    set_src(1, 8, 0, 0, 0);
+    expect_issue(ERR_NONE, "buffer reader", 1);
+    // l1 loads v8 to v15, held by WAR until r has read them
+    l1 = m_expected;
+    set_desc(l1, 1, 0, 3, VLEN, 0, 1);
+    set_dest(8, 0, 0);
+    expect_issue(ERR_NONE, "blocked load", 1);
+    g_is_load[l1] = 1;
+    // l2 loads v16, free of hazards
+    l2 = m_expected;
+    set_desc(l2, 1, 0, 0, VLEN / 8, 0, 1);
+    set_dest(16, 0, 0);
+    expect_issue(ERR_NONE, "clear load", 1);
+    g_is_load[l2] = 1;
+
+    expect_load(l1, 0, 0, ERR_NONE, "blocked return");
+    expect_load(l2, 0, 1, ERR_NONE, "clear return behind the blocked one");
+    for (int i = 0; i < 10 && !m_closed[l2][0]; i++) step();
+    if (!m_closed[l2][0]) fail("clear return held behind a blocked one");
+    if (tb_count() != 1) fail($sformatf("%0d entries left, expected the blocked one", tb_count()));
+
+    // l1 fills the buffer, and l2 is refused the entry l1 still needs
+    g = 1;
+    while (tb_count() < TB_DEPTH - 1) begin
+      expect_load(l1, g % NGRP, 0, ERR_NONE, "filling return");
+      g++;
+    end
+    step();
+    if (tb_free != 1 || ld_tag_ready[l1] !== 1'b1 || ld_tag_ready[l2] !== 1'b0)
+      fail($sformatf(
+           "one free entry: tb_free %0d, ready l1 %b l2 %b",
+           tb_free,
+           ld_tag_ready[l1],
+           ld_tag_ready[l2]
+           ));
+    d_ld = 1;
+    d_ld_tag = l2;
+    d_ld_group = 1;
+    d_ld_last = 0;
+    step();
+    if (ld_push || ld_drop || last_ld_code != ERR_NONE)
+      fail("younger load took the reserved entry");
+    expect_load(l1, g % NGRP, 0, ERR_NONE, "older load takes the last entry");
+    step();
+    if (tb_free != 0 || ld_tag_ready != '0) fail("ld_tag_ready with a full buffer");
+
+    // Reading v8 to v15 releases l1's returns
+    for (int j = 0; j < NGRP; j++) expect_read(0, r, 1, j, ERR_NONE, "reader releases the load");
+    wait_cycles = 0;
+    while (tb_count() != 0 && wait_cycles < 20 * TB_DEPTH) begin
+      step();
+      wait_cycles++;
+    end
+    if (tb_count() != 0) fail("released returns stayed in the buffer");
+    commit_all();
+    drain("buffer checks");
+  endtask
+
   // MAIN
   initial begin
     int reset_left;
@@ -1609,6 +1750,12 @@ module tb #(
     issue_on = 1;
     inject_on = 1;
     tb_hold = 0;
+    b_seq_next = 0;
+    foreach (b_clear_next[e]) b_clear_next[e] = 0;
+    cov_held_back = 0;
+    cov_overtake = 0;
+    cov_multi_leave = 0;
+    cov_blocked_entry = 0;
     s_kill_valid = 1'b0;
     s_kill_tag = '0;
     s_kill_fault = 1'b0;
@@ -1642,6 +1789,7 @@ module tb #(
     cov_reset++;
     directed_issue_checks();
     directed_protocol_checks();
+    directed_buffer_checks();
 
     // RANDOM TRAFFIC WITH RESETS IN FLIGHT
     random_on = 1;
@@ -1670,6 +1818,8 @@ module tb #(
              cov_issue, cov_retire, cov_reset, cov_grant, cov_accept, cov_order_checks);
     $display("RAW %0d WAW %0d WAR %0d commit errors %0d reserved-entry pushes %0d", cov_raw,
              cov_waw, cov_war, cov_cmt_err, cov_reserved);
+    $display("blocked entry cycles %0d overtakes %0d multi-entry leaves %0d loads held back %0d",
+             cov_blocked_entry, cov_overtake, cov_multi_leave, cov_held_back);
     $display("accepted writes by EEW 8/16/32/64/1/element 0: %0d %0d %0d %0d %0d %0d", cov_be[0],
              cov_be[1], cov_be[2], cov_be[3], cov_be[4], cov_be[5]);
     for (int c = ERR_NONE; c <= ERR_NONSPEC; c++)
@@ -1684,6 +1834,8 @@ module tb #(
     end
     if (cov_raw == 0 || cov_waw == 0 || cov_war == 0) fail("a hazard kind was never seen");
     if (cov_cmt_err == 0) fail("no commit error");
+    if (cov_overtake == 0 || cov_multi_leave == 0 || cov_held_back == 0 || cov_reserved == 0)
+      fail("a transfer buffer case was never seen");
     if (cov_retire < 500 || cov_reset < 3) fail("too few retires or resets");
     for (int i = 0; i < 6; i++) begin
       if (i == 3 && ELEN == 32) continue;

@@ -11,11 +11,11 @@ module tb #(
   `include "dvr_defs.vh"
 
   localparam int CYCLES = 40000;
+  localparam int DRAIN_CYCLES = 600;
   localparam int WATCHDOG = CYCLES + 1000;
   localparam int MAX_ERRORS = 10;
   localparam int TB_CNT_W = $clog2(TB_DEPTH + 1);
   localparam int WQ_CNT_W = $clog2(WQ_DEPTH + 1);
-  localparam int NREQ = NW + 1;
   localparam int MIN_HITS = 20;
 
   // DUT
@@ -38,14 +38,14 @@ module tb #(
   logic [7:0] ld_be;
   logic [63:0] ld_data;
   logic [TB_CNT_W-1:0] tb_free;
-  logic tb_cand_valid;
-  logic [TAG_W-1:0] tb_cand_tag;
-  logic [GRP_W-1:0] tb_cand_group;
-  logic tb_cand_last;
+  logic [TB_DEPTH-1:0] tb_valid;
+  logic [TB_DEPTH-1:0] tb_alloc;
+  logic [TB_DEPTH*TAG_W-1:0] tb_tag;
+  logic [TB_DEPTH*GRP_W-1:0] tb_group;
+  logic [TB_DEPTH-1:0] tb_last;
   logic [TAG_W-1:0] head_tag;
-  logic tb_cand_ok;
-  logic [TAG_W-1:0] tb_cand_age;
-  logic tb_accept;
+  logic [TB_DEPTH-1:0] tb_clear;
+  logic [TB_DEPTH-1:0] tb_leave;
   logic [NSLOT-1:0] tag_busy;
   logic [BANKS-1:0] bank_wr_en;
   logic [BANKS*ROW_W-1:0] bank_wr_row;
@@ -86,14 +86,14 @@ module tb #(
       .ld_be(ld_be),
       .ld_data(ld_data),
       .tb_free(tb_free),
-      .tb_cand_valid(tb_cand_valid),
-      .tb_cand_tag(tb_cand_tag),
-      .tb_cand_group(tb_cand_group),
-      .tb_cand_last(tb_cand_last),
+      .tb_valid(tb_valid),
+      .tb_alloc(tb_alloc),
+      .tb_tag(tb_tag),
+      .tb_group(tb_group),
+      .tb_last(tb_last),
       .head_tag(head_tag),
-      .tb_cand_ok(tb_cand_ok),
-      .tb_cand_age(tb_cand_age),
-      .tb_accept(tb_accept),
+      .tb_clear(tb_clear),
+      .tb_leave(tb_leave),
       .tag_busy(tag_busy),
       .bank_wr_en(bank_wr_en),
       .bank_wr_row(bank_wr_row),
@@ -118,6 +118,8 @@ module tb #(
   end
 
   // MODEL
+  // Queue entries carry the return number of a load return, or -1 for a
+  // write-port write, so that every return can be counted at its bank write.
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [ROW_W-1:0] row;
@@ -136,30 +138,47 @@ module tb #(
   } buffer_entry_t;
 
   queue_entry_t model_queue[BANKS][$];
-  buffer_entry_t model_buffer[$];  // arrival order
+  int model_queue_id[BANKS][$];
+  logic [TB_DEPTH-1:0] model_valid;
+  buffer_entry_t model_entry[TB_DEPTH];
+  int model_id[TB_DEPTH];  // return number, which is also the arrival order
+  int model_block[TB_DEPTH];  // cycles until the hazards clear
+  int delivered[$];  // bank writes per return number
+  int first_live;  // returns below this number were lost to a reset
+
+  // Hazard flags, a flop as the chain drives them
+  logic [TB_DEPTH-1:0] clear_q;
+  assign tb_clear = clear_q;
 
   function automatic int rank(input logic [TAG_W-1:0] tag);
     return int'(TAG_W'(tag - head_tag));
   endfunction
 
-  // Earliest arrival among the entries of the lowest rank, -1 when empty
-  function automatic int model_cand();
-    int best = -1;
-    for (int i = 0; i < model_buffer.size(); i++) begin
-      if (best < 0 || rank(model_buffer[i].tag) < rank(model_buffer[best].tag)) best = i;
+  function automatic logic same_group(input int i, input int j);
+    return model_entry[i].tag == model_entry[j].tag && model_entry[i].group == model_entry[j].group;
+  endfunction
+
+  // An entry may leave with its flag set and no earlier return of its group held
+  function automatic logic model_eligible(input int i);
+    if (!model_valid[i] || !clear_q[i]) return 1'b0;
+    for (int j = 0; j < TB_DEPTH; j++) begin
+      if (model_valid[j] && j != i && same_group(i, j) && model_id[j] < model_id[i]) return 1'b0;
     end
-    return best;
+    return 1'b1;
   endfunction
 
   // STIMULUS KNOBS
-  int phase_left;
-  int wr_pct;
-  int bank_span;
-  int ld_pct;
-  int ok_pct;
-  int stall_pct;
-  int reset_left;
-  int tag_span;
+  int   phase_left;
+  int   wr_pct;
+  int   bank_span;
+  int   ld_pct;
+  int   block_pct;
+  int   block_max;
+  int   stall_pct;
+  int   reset_left;
+  int   tag_span;
+  int   group_span;
+  logic draining;
 
   function automatic logic [BANK_W-1:0] pick_bank();
     return BANK_W'($urandom_range(bank_span - 1));
@@ -183,11 +202,33 @@ module tb #(
   // CHECKING
   int cycle = 0;
   int errors = 0;
+  int returns_checked = 0;
 
   task automatic fail(input string what);
     errors++;
     $error("cycle %0d: %s", cycle, what);
     if (errors >= MAX_ERRORS) $fatal(1, "too many mismatches");
+  endtask
+
+  // Every return pushed since the last reset has reached its bank exactly
+  // once, or not at all while it is still held in the buffer or a queue.
+  task automatic check_delivered();
+    logic held[int];
+    for (int i = 0; i < TB_DEPTH; i++) begin
+      if (model_valid[i]) held[model_id[i]] = 1'b1;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      foreach (model_queue_id[b][k]) begin
+        if (model_queue_id[b][k] >= 0) held[model_queue_id[b][k]] = 1'b1;
+      end
+    end
+    for (int id = first_live; id < delivered.size(); id++) begin
+      if (delivered[id] != (held.exists(id) ? 0 : 1)) begin
+        fail($sformatf(
+             "return %0d reached its bank %0d times, held %b", id, delivered[id], held.exists(id)));
+      end
+      if (!held.exists(id)) returns_checked++;
+    end
   endtask
 
   // COVERAGE COUNTS
@@ -197,9 +238,13 @@ module tb #(
   int hit_rank_refuse = 0;
   int hit_tie_refuse = 0;
   int hit_buffer_tie = 0;
+  int hit_buffer_rank = 0;
   int hit_bypass_merge = 0;
-  int hit_same_group = 0;
+  int hit_group_wait = 0;
   int hit_tag_order = 0;
+  int hit_pass_same_bank = 0;
+  int hit_pass_other_bank = 0;
+  int hit_multi_leave = 0;
   int hit_buffer_full = 0;
   int hit_reset_busy = 0;
   int hit_stall = 0;
@@ -210,19 +255,27 @@ module tb #(
   end
 
   initial begin
-    logic [NREQ-1:0] exp_accept;
+    logic [NW-1:0] exp_accept;
+    logic [BANKS-1:0] exp_take;
+    logic [TB_DEPTH-1:0] exp_leave;
+    logic [TB_DEPTH-1:0] eligible;
     logic [BANKS-1:0] exp_pop;
     logic [NSLOT-1:0] exp_busy;
     logic [63:0] exp_byp_data;
     logic [7:0] exp_byp_be;
+    int nominee[BANKS];
+    int alloc_index;
     logic forced;
-    int cand;
     int overrides;
 
     rst_n = 1'b0;
     head_tag = '0;
     stall_mask = '0;
+    clear_q = '0;
+    model_valid = '0;
+    first_live = 0;
     forced = 1'b0;
+    draining = 1'b0;
     phase_left = 0;
     reset_left = 3;
 
@@ -235,21 +288,32 @@ module tb #(
         wr_pct = $urandom_range(90, 10);
         bank_span = $urandom_range(BANKS, 1);
         ld_pct = $urandom_range(90, 10);
-        ok_pct = $urandom_range(95, 20);
+        block_pct = $urandom_range(80, 10);
+        block_max = $urandom_range(1) != 0 ? $urandom_range(400, 40) : $urandom_range(12, 2);
         tag_span = $urandom_range(8, 1);
+        group_span = $urandom_range(4, 1);
         stall_pct = $urandom_range(1) != 0 ? $urandom_range(90, 30) : 0;
-        if (stall_pct != 0 && !forced) begin
-          force u_dut.wq_pop = stalled_pop;
-          forced = 1'b1;
-        end else if (stall_pct == 0 && forced) begin
-          release u_dut.wq_pop;
-          forced = 1'b0;
-        end
       end
       phase_left--;
 
+      // The last cycles only drain what is held
+      if (cycle == CYCLES - DRAIN_CYCLES) begin
+        draining  = 1'b1;
+        stall_pct = 0;
+        for (int i = 0; i < TB_DEPTH; i++) model_block[i] = 0;
+      end
+      if (stall_pct != 0 && !forced) begin
+        force u_dut.wq_pop = stalled_pop;
+        forced = 1'b1;
+      end else if (stall_pct == 0 && forced) begin
+        release u_dut.wq_pop;
+        forced = 1'b0;
+      end
+
       // Reset in mid-traffic
-      if (reset_left == 0 && $urandom_range(999) < 2) reset_left = $urandom_range(3, 1);
+      if (!draining && reset_left == 0 && $urandom_range(999) < 2) begin
+        reset_left = $urandom_range(3, 1);
+      end
       rst_n = reset_left == 0;
       if (reset_left != 0) reset_left--;
 
@@ -257,33 +321,36 @@ module tb #(
         stall_mask[b] = $urandom_range(99) < stall_pct;
       end
 
-      if ($urandom_range(99) < 3) head_tag = head_tag + 1'b1;
+      // The oldest tag retires only when none of its returns is held
+      if ($urandom_range(99) < 3) begin
+        logic held;
+        held = 1'b0;
+        for (int i = 0; i < TB_DEPTH; i++) begin
+          if (model_valid[i] && model_entry[i].tag == head_tag) held = 1'b1;
+        end
+        if (!held) head_tag = head_tag + 1'b1;
+      end
 
       // Write ports
       for (int p = 0; p < NW; p++) begin
-        wr_req[p] = $urandom_range(99) < wr_pct;
-        wr_tag[p*TAG_W+:TAG_W] = TAG_W'($urandom);
+        wr_req[p] = !draining && $urandom_range(99) < wr_pct;
+        wr_age[p*TAG_W+:TAG_W] = TAG_W'($urandom_range(tag_span - 1));
+        wr_tag[p*TAG_W+:TAG_W] = head_tag + wr_age[p*TAG_W+:TAG_W];
         wr_bank[p*BANK_W+:BANK_W] = pick_bank();
         wr_row[p*ROW_W+:ROW_W] = pick_row();
-        wr_age[p*TAG_W+:TAG_W] = TAG_W'($urandom_range(tag_span - 1));
         wr_be[p*8+:8] = pick_be();
         wr_data[p*64+:64] = {$urandom, $urandom};
       end
 
       // Load returns, only into a free entry
-      ld_push = rst_n && model_buffer.size() < TB_DEPTH && $urandom_range(99) < ld_pct;
+      ld_push = rst_n && !draining && model_valid != '1 && $urandom_range(99) < ld_pct;
       ld_tag = head_tag + TAG_W'($urandom_range(tag_span - 1));
-      ld_group = GRP_W'($urandom_range(3));
+      ld_group = GRP_W'($urandom_range(group_span - 1));
       ld_last = 1'($urandom);
       ld_bank = pick_bank();
       ld_row = pick_row();
       ld_be = pick_be();
       ld_data = {$urandom, $urandom};
-
-      // Hazard answer for the candidate, as the chain gives it
-      cand = model_cand();
-      tb_cand_ok = $urandom_range(99) < ok_pct;
-      tb_cand_age = cand >= 0 ? TAG_W'(rank(model_buffer[cand].tag)) : TAG_W'($urandom);
 
       for (int b = 0; b < BANKS; b++) begin
         byp_row[b*ROW_W+:ROW_W] = pick_row();
@@ -291,34 +358,70 @@ module tb #(
 
       #1;
 
-      // Bank pick: lowest age, then lowest index, the buffer last
-      exp_accept = '0;
+      // Per bank nominee: oldest tag, then earliest arrival
+      for (int i = 0; i < TB_DEPTH; i++) eligible[i] = model_eligible(i);
       for (int b = 0; b < BANKS; b++) begin
-        logic [NREQ-1:0] asks;
-        int age[NREQ];
-        int best;
-        best = -1;
-        for (int r = 0; r < NREQ; r++) begin
-          if (r < NW) begin
-            asks[r] = wr_req[r] && wr_bank[r*BANK_W+:BANK_W] == b;
-            age[r]  = int'(wr_age[r*TAG_W+:TAG_W]);
-          end else begin
-            asks[r] = cand >= 0 && tb_cand_ok && model_buffer[cand].bank == b;
-            age[r]  = int'(tb_cand_age);
+        nominee[b] = -1;
+        for (int i = 0; i < TB_DEPTH; i++) begin
+          if (eligible[i] && model_entry[i].bank == b) begin
+            if (nominee[b] < 0 || rank(
+                    model_entry[i].tag
+                ) < rank(
+                    model_entry[nominee[b]].tag
+                ) || rank(
+                    model_entry[i].tag
+                ) == rank(
+                    model_entry[nominee[b]].tag
+                ) && model_id[i] < model_id[nominee[b]]) begin
+              nominee[b] = i;
+            end
           end
-          if (asks[r] && (best < 0 || age[r] < age[best])) best = r;
         end
-        if (best >= 0) begin
-          for (int r = 0; r < NREQ; r++) begin
-            if (asks[r] && r != best && age[r] == age[best]) begin
-              if (r == NW) hit_buffer_tie++;
-              else hit_tie_refuse++;
-            end else if (asks[r] && r != best) begin
+      end
+
+      // Bank pick: lowest age, then lowest port, the buffer last
+      exp_accept = '0;
+      exp_take   = '0;
+      exp_leave  = '0;
+      for (int b = 0; b < BANKS; b++) begin
+        int best;
+        int best_age;
+        best = -1;
+        best_age = 0;
+        for (int p = 0; p < NW; p++) begin
+          if (wr_req[p] && wr_bank[p*BANK_W+:BANK_W] == b) begin
+            if (best < 0 || int'(wr_age[p*TAG_W+:TAG_W]) < best_age) begin
+              if (best >= 0) hit_rank_refuse++;
+              best = p;
+              best_age = int'(wr_age[p*TAG_W+:TAG_W]);
+            end else if (int'(wr_age[p*TAG_W+:TAG_W]) == best_age) begin
+              hit_tie_refuse++;
+            end else begin
               hit_rank_refuse++;
             end
           end
-          if (model_queue[b].size() < WQ_DEPTH) exp_accept[best] = rst_n;
-          else hit_room_refuse++;
+        end
+        if (nominee[b] >= 0) begin
+          if (best < 0 || rank(model_entry[nominee[b]].tag) < best_age) begin
+            if (best >= 0) hit_rank_refuse++;
+            best = NW;
+          end else if (rank(model_entry[nominee[b]].tag) == best_age) begin
+            hit_buffer_tie++;
+          end else begin
+            hit_buffer_rank++;
+          end
+        end
+        if (best >= 0) begin
+          if (model_queue[b].size() < WQ_DEPTH) begin
+            if (best == NW) begin
+              exp_take[b] = rst_n;
+              exp_leave[nominee[b]] = rst_n;
+            end else begin
+              exp_accept[best] = rst_n;
+            end
+          end else begin
+            hit_room_refuse++;
+          end
         end
       end
 
@@ -328,36 +431,89 @@ module tb #(
       end
 
       // Compare
-      if (wr_accept !== exp_accept[NW-1:0]) begin
-        fail($sformatf("wr_accept %b, model %b", wr_accept, exp_accept[NW-1:0]));
+      if (wr_accept !== exp_accept) begin
+        fail($sformatf("wr_accept %b, model %b", wr_accept, exp_accept));
       end
-      if (tb_accept !== exp_accept[NW]) begin
-        fail($sformatf("tb_accept %b, model %b", tb_accept, exp_accept[NW]));
+      if (tb_leave !== exp_leave) begin
+        fail($sformatf("tb_leave %b, model %b (eligible %b)", tb_leave, exp_leave, eligible));
       end
-      if (tb_free !== (rst_n ? TB_CNT_W'(TB_DEPTH - model_buffer.size()) : '0)) begin
-        fail($sformatf("tb_free %0d, model holds %0d", tb_free, model_buffer.size()));
+      if (tb_free !== (rst_n ? TB_CNT_W'(TB_DEPTH - $countones(model_valid)) : '0)) begin
+        fail($sformatf("tb_free %0d, model holds %0d", tb_free, $countones(model_valid)));
       end
-      if (tb_cand_valid !== (cand >= 0)) begin
-        fail($sformatf("tb_cand_valid %b, model %0d entries", tb_cand_valid, model_buffer.size()));
-      end else if (cand >= 0 && (tb_cand_tag !== model_buffer[cand].tag ||
-                                 tb_cand_group !== model_buffer[cand].group ||
-                                 tb_cand_last !== model_buffer[cand].last)) begin
-        fail($sformatf(
-             "candidate tag %0d group %0d last %b, model %0d %0d %b",
-             tb_cand_tag,
-             tb_cand_group,
-             tb_cand_last,
-             model_buffer[cand].tag,
-             model_buffer[cand].group,
-             model_buffer[cand].last
-             ));
+      if (tb_valid !== model_valid) begin
+        fail($sformatf("tb_valid %b, model %b", tb_valid, model_valid));
+      end
+      for (int i = 0; i < TB_DEPTH; i++) begin
+        if (model_valid[i] && (tb_tag[i*TAG_W+:TAG_W] !== model_entry[i].tag ||
+                               tb_group[i*GRP_W+:GRP_W] !== model_entry[i].group ||
+                               tb_last[i] !== model_entry[i].last)) begin
+          fail($sformatf(
+               "entry %0d tag %0d group %0d last %b, model %0d %0d %b",
+               i,
+               tb_tag[i*TAG_W+:TAG_W],
+               tb_group[i*GRP_W+:GRP_W],
+               tb_last[i],
+               model_entry[i].tag,
+               model_entry[i].group,
+               model_entry[i].last
+               ));
+        end
+      end
+
+      // The load push names exactly one free entry
+      alloc_index = -1;
+      if (ld_push) begin
+        for (int i = 0; i < TB_DEPTH; i++) begin
+          if (tb_alloc[i]) alloc_index = i;
+        end
+        if (!$onehot(tb_alloc) || model_valid[alloc_index]) begin
+          fail($sformatf("tb_alloc %b for a push, held %b", tb_alloc, model_valid));
+          alloc_index = -1;
+        end
+      end else if (tb_alloc !== '0) begin
+        fail($sformatf("tb_alloc %b without a push", tb_alloc));
+      end
+
+      // Rules on what actually leaves, apart from the model's choice
+      for (int i = 0; i < TB_DEPTH; i++) begin
+        if (tb_leave[i] === 1'b1) begin
+          if (!model_valid[i] || !clear_q[i]) begin
+            fail($sformatf("entry %0d left, held %b, flag %b", i, model_valid[i], clear_q[i]));
+          end
+          for (int j = 0; j < TB_DEPTH; j++) begin
+            if (model_valid[j] && j != i && same_group(i, j) && model_id[j] < model_id[i]) begin
+              fail($sformatf("entry %0d left before entry %0d of its tag and group", i, j));
+            end
+            if (tb_leave[j] === 1'b1 && j != i && model_entry[j].bank == model_entry[i].bank) begin
+              fail($sformatf("entries %0d and %0d left to one bank", i, j));
+            end
+          end
+        end
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        logic wanted;
+        logic taken;
+        wanted = 1'b0;
+        taken  = 1'b0;
+        for (int i = 0; i < TB_DEPTH; i++) begin
+          if (eligible[i] && model_entry[i].bank == b) wanted = 1'b1;
+          if (tb_leave[i] === 1'b1 && model_entry[i].bank == b) taken = 1'b1;
+        end
+        for (int p = 0; p < NW; p++) begin
+          if (wr_accept[p] === 1'b1 && wr_bank[p*BANK_W+:BANK_W] == b) taken = 1'b1;
+        end
+        if (rst_n && wanted && model_queue[b].size() < WQ_DEPTH && !taken) begin
+          fail($sformatf("bank %0d took nothing while a clear return waited", b));
+        end
       end
 
       exp_busy = '0;
       for (int b = 0; b < BANKS; b++) begin
         for (int k = 0; k < model_queue[b].size(); k++) exp_busy[model_queue[b][k].tag] = 1'b1;
       end
-      for (int i = 0; i < model_buffer.size(); i++) exp_busy[model_buffer[i].tag] = 1'b1;
+      for (int i = 0; i < TB_DEPTH; i++) begin
+        if (model_valid[i]) exp_busy[model_entry[i].tag] = 1'b1;
+      end
       if (tag_busy !== exp_busy) fail($sformatf("tag_busy %b, model %b", tag_busy, exp_busy));
 
       for (int b = 0; b < BANKS; b++) begin
@@ -408,70 +564,107 @@ module tb #(
       end
 
       // Coverage of the buffer order rules
-      if (exp_accept[NW]) begin
-        for (int i = 0; i < model_buffer.size(); i++) begin
-          if (i != cand && model_buffer[i].tag == model_buffer[cand].tag &&
-              model_buffer[i].group == model_buffer[cand].group) begin
-            hit_same_group++;
+      for (int i = 0; i < TB_DEPTH; i++) begin
+        if (model_valid[i] && clear_q[i] && !eligible[i]) hit_group_wait++;
+        if (!exp_leave[i]) continue;
+        for (int j = 0; j < TB_DEPTH; j++) begin
+          if (!model_valid[j] || j == i || model_id[j] > model_id[i]) continue;
+          if (!eligible[j] && !same_group(i, j)) begin
+            if (model_entry[j].bank == model_entry[i].bank) hit_pass_same_bank++;
+            else hit_pass_other_bank++;
           end
+          if (eligible[j] && model_entry[j].bank == model_entry[i].bank) hit_tag_order++;
         end
-        if (cand != 0) hit_tag_order++;
       end
-      if (model_buffer.size() == TB_DEPTH) hit_buffer_full++;
+      if ($countones(exp_leave) > 1) hit_multi_leave++;
+      if (model_valid == '1) hit_buffer_full++;
       if (!rst_n && exp_busy != 0) hit_reset_busy++;
-      hit_port_accept += $countones(exp_accept[NW-1:0]);
-      if (exp_accept[NW]) hit_buffer_accept++;
+      hit_port_accept += $countones(exp_accept);
+      hit_buffer_accept += $countones(exp_leave);
 
       // Advance the model at the clock edge
       @(posedge clk);
       if (!rst_n) begin
-        for (int b = 0; b < BANKS; b++) model_queue[b].delete();
-        model_buffer.delete();
+        check_delivered();
+        for (int b = 0; b < BANKS; b++) begin
+          model_queue[b].delete();
+          model_queue_id[b].delete();
+        end
+        model_valid = '0;
+        clear_q <= '0;
+        first_live = delivered.size();
       end else begin
         for (int b = 0; b < BANKS; b++) begin
-          if (exp_pop[b]) void'(model_queue[b].pop_front());
-        end
-        for (int r = 0; r < NREQ; r++) begin
-          queue_entry_t entry;
-          logic [BANK_W-1:0] bank;
-          if (exp_accept[r]) begin
-            if (r < NW) begin
-              bank = wr_bank[r*BANK_W+:BANK_W];
-              entry.tag = wr_tag[r*TAG_W+:TAG_W];
-              entry.row = wr_row[r*ROW_W+:ROW_W];
-              entry.be = wr_be[r*8+:8];
-              entry.data = wr_data[r*64+:64];
-            end else begin
-              bank = model_buffer[cand].bank;
-              entry.tag = model_buffer[cand].tag;
-              entry.row = model_buffer[cand].row;
-              entry.be = model_buffer[cand].be;
-              entry.data = model_buffer[cand].data;
-              model_buffer.delete(cand);
-            end
-            model_queue[bank].push_back(entry);
+          if (exp_pop[b]) begin
+            int id;
+            void'(model_queue[b].pop_front());
+            id = model_queue_id[b].pop_front();
+            if (id >= 0) delivered[id]++;
           end
         end
-        if (ld_push) begin
-          model_buffer.push_back('{ld_tag, ld_group, ld_last, ld_bank, ld_row, ld_be, ld_data});
+        for (int p = 0; p < NW; p++) begin
+          if (exp_accept[p]) begin
+            model_queue[wr_bank[p*BANK_W+:BANK_W]].push_back('{wr_tag[p*TAG_W+:TAG_W],
+                                                             wr_row[p*ROW_W+:ROW_W], wr_be[p*8+:8],
+                                                             wr_data[p*64+:64]});
+            model_queue_id[wr_bank[p*BANK_W+:BANK_W]].push_back(-1);
+          end
+        end
+        for (int i = 0; i < TB_DEPTH; i++) begin
+          if (exp_leave[i]) begin
+            model_queue[model_entry[i].bank].push_back('{model_entry[i].tag, model_entry[i].row,
+                                                       model_entry[i].be, model_entry[i].data});
+            model_queue_id[model_entry[i].bank].push_back(model_id[i]);
+          end
+        end
+
+        // Flags as the chain registers them: held, not new, not leaving, and no
+        // hazard left. The flop is written after the edge, as the design's own
+        // flops are, so that the design samples this cycle's leaves.
+        for (int i = 0; i < TB_DEPTH; i++) begin
+          clear_q[i] <= model_valid[i] && !exp_leave[i] && model_block[i] == 0 && alloc_index != i;
+          if (model_valid[i] && model_block[i] != 0) model_block[i]--;
+        end
+
+        for (int i = 0; i < TB_DEPTH; i++) begin
+          if (exp_leave[i]) model_valid[i] = 1'b0;
+        end
+        if (alloc_index >= 0) begin
+          model_valid[alloc_index] = 1'b1;
+          model_entry[alloc_index] = '{ld_tag, ld_group, ld_last, ld_bank, ld_row, ld_be, ld_data};
+          model_id[alloc_index] = delivered.size();
+          model_block[alloc_index] = $urandom_range(99) < block_pct ? $urandom_range(block_max, 1) :
+              0;
+          delivered.push_back(0);
         end
       end
     end
 
+    if (model_valid != '0) fail($sformatf("buffer still holds %b after the drain", model_valid));
+    for (int b = 0; b < BANKS; b++) begin
+      if (model_queue[b].size() != 0) fail($sformatf("bank %0d queue not empty", b));
+    end
+    check_delivered();
+
     $display("accepts: port %0d buffer %0d; refused: room %0d rank %0d tie %0d buffer tie %0d",
              hit_port_accept, hit_buffer_accept, hit_room_refuse, hit_rank_refuse, hit_tie_refuse,
              hit_buffer_tie);
-    $display(
-        "bypass merges %0d, same group %0d, tag order %0d, full %0d, reset busy %0d, stall %0d",
-        hit_bypass_merge, hit_same_group, hit_tag_order, hit_buffer_full, hit_reset_busy,
-        hit_stall);
+    $display("buffer lost on rank %0d, several leave %0d, passed a blocked one: %0d in its bank",
+             hit_buffer_rank, hit_multi_leave, hit_pass_same_bank);
+    $display("%0d in another bank, group wait %0d, tag order %0d, returns %0d (%0d delivered)",
+             hit_pass_other_bank, hit_group_wait, hit_tag_order, delivered.size(), returns_checked);
+    $display("bypass merges %0d, full %0d, reset busy %0d, stall %0d", hit_bypass_merge,
+             hit_buffer_full, hit_reset_busy, hit_stall);
 
     // Every rule must have been exercised
     if (hit_port_accept < MIN_HITS || hit_buffer_accept < MIN_HITS ||
         hit_room_refuse < MIN_HITS || hit_rank_refuse < MIN_HITS ||
         hit_tie_refuse < MIN_HITS && NW > 1 || hit_buffer_tie < MIN_HITS ||
-        hit_bypass_merge < MIN_HITS || hit_same_group < MIN_HITS || hit_tag_order < MIN_HITS ||
-        hit_buffer_full < MIN_HITS || hit_reset_busy < 3 || hit_stall < MIN_HITS) begin
+        hit_buffer_rank < MIN_HITS || hit_bypass_merge < MIN_HITS ||
+        hit_group_wait < MIN_HITS || hit_tag_order < MIN_HITS ||
+        hit_pass_same_bank < MIN_HITS || hit_pass_other_bank < MIN_HITS ||
+        hit_multi_leave < MIN_HITS || hit_buffer_full < MIN_HITS || hit_reset_busy < 3 ||
+        hit_stall < MIN_HITS || returns_checked < MIN_HITS) begin
       fail("a rule was not exercised enough");
     end
     if (errors != 0) $fatal(1, "%0d mismatches", errors);

@@ -128,13 +128,6 @@ static void report(dvr_core *model, const char *kind, const char *text) {
   }
 }
 
-static void note(dvr_core *model, const char *text) {
-  if (model->log) {
-    fprintf(model->log, "dvr_model: note, %s\n", text);
-    fflush(model->log);
-  }
-}
-
 /* SETUP */
 
 const char *dvr_core_config_error(const dvr_config *config) {
@@ -906,23 +899,6 @@ static int element_of_byte(const dvr_destination *dest, long position) {
   return (int)(position / (dest->eew_bits / 8));
 }
 
-/* Kept writes of an instruction that saved nothing are in an unknown state */
-static int blur_from(dvr_core *model, dvr_record *record, int index) {
-  dvr_destination *dest = &record->dest;
-  long position;
-  long total = (long)dest->groups * model->dbytes;
-  int count = 0;
-
-  for (position = 0; position < total; position++) {
-    if (dest->state[position] != BYTE_NONE &&
-        element_of_byte(dest, position) >= index) {
-      dest->state[position] = BYTE_UNKNOWN;
-      count++;
-    }
-  }
-  return count;
-}
-
 static void roll_back_from(dvr_core *model, dvr_record *record, int index) {
   dvr_destination *dest = &record->dest;
   long position;
@@ -939,32 +915,14 @@ static void roll_back_from(dvr_core *model, dvr_record *record, int index) {
   }
 }
 
-static void drop(dvr_core *model, dvr_record *record) {
-  char text[120];
-
-  if (record->spec) {
-    roll_back_from(model, record, 0);
-    unlink_record(model, record);
-    free_record(record);
-    return;
-  }
-  if (blur_from(model, record, 0) > 0) {
-    snprintf(text, sizeof(text),
-             "kill of non-speculative tag %d leaves its writes unknown",
-             record->tag);
-    note(model, text);
-  }
-  record->committed = 1;
-  record->finished = 1;
-}
-
+/* Every instruction younger than an uncommitted tag is speculative or was
+   refused, so each one is undone whole. */
 int dvr_core_kill(dvr_core *model, int tag, int fault, int index) {
   dvr_record *record = lookup(model, tag);
   dvr_record *younger;
   dvr_record *after;
-  char text[120];
 
-  if (!record || record->committed) {
+  if (!record || record->committed || !record->spec) {
     return DVR_ERR_KILL;
   }
   if (fault && record != oldest_uncommitted(model)) {
@@ -974,23 +932,19 @@ int dvr_core_kill(dvr_core *model, int tag, int fault, int index) {
 
   for (younger = record->younger; younger; younger = after) {
     after = younger->younger;
-    drop(model, younger);
+    roll_back_from(model, younger, 0);
+    unlink_record(model, younger);
+    free_record(younger);
   }
 
   if (fault) {
-    if (record->spec) {
-      roll_back_from(model, record, index);
-    } else if (blur_from(model, record, index) > 0) {
-      snprintf(text, sizeof(text),
-               "non-speculative tag %d wrote elements at or above its fault "
-               "at %d",
-               tag, index);
-      note(model, text);
-    }
+    roll_back_from(model, record, index);
     record->committed = 1;
     record->finished = 1;
   } else {
-    drop(model, record);
+    roll_back_from(model, record, 0);
+    unlink_record(model, record);
+    free_record(record);
   }
   model->expected_tag = tag;
   settle(model);

@@ -456,6 +456,28 @@ static void test_enables(void) {
 
 /* ISSUE CHECKS */
 
+/* Closes every body group of the destination with no element enabled */
+static int close_destination(dvr_core *model, int tag) {
+  uint8_t data[DVR_MAX_DBYTES];
+  uint8_t enables[DVR_MAX_ENABLE_BYTES];
+  int first;
+  int last;
+  int group;
+  int code;
+
+  memset(data, 0, sizeof(data));
+  memset(enables, 0, sizeof(enables));
+  if (dvr_core_body(model, tag, DVR_OPND_DEST, &first, &last) == 0) {
+    for (group = first; group <= last; group++) {
+      code = dvr_core_write(model, tag, group, data, enables, 1, 0);
+      if (code != 0) {
+        return code;
+      }
+    }
+  }
+  return dvr_core_commit(model, tag);
+}
+
 static void refuse(dvr_core *model, dvr_issue_request *request, int code,
                    int line) {
   int expected = dvr_core_expected_tag(model);
@@ -465,8 +487,15 @@ static void refuse(dvr_core *model, dvr_issue_request *request, int code,
   check(dvr_core_expected_tag(model) == (expected + 1) % DVR_TAGS, line,
         "expected tag not consumed");
   /* accepted ones may have operands to read, so they are killed */
-  got = code ? dvr_core_commit(model, expected)
-             : dvr_core_kill(model, expected, 0, 0);
+  if (code == 0 && !request->spec) {
+    got = dvr_core_kill(model, expected, 0, 0);
+    check(got == DVR_ERR_KILL, line, "kill of a non-speculative tag gave %d",
+          got);
+    got = close_destination(model, expected);
+  } else {
+    got = code ? dvr_core_commit(model, expected)
+               : dvr_core_kill(model, expected, 0, 0);
+  }
   check(got == 0, line, "retire of the issued tag returned %d", got);
   check(dvr_core_in_flight(model) == 0, line, "issued tag not retired");
 }
@@ -1037,32 +1066,130 @@ static void test_kill(void) {
   expect_peek(model, 12, 0, 3, 0x40 + 3, 1, __LINE__);
   expect_peek(model, 20, 1, 3, 0x22 + 3, 1, __LINE__);
 
-  /* non-speculative fault keeps its writes below the fault only as known */
+  /* a non-speculative tag can be neither killed nor faulted */
   request = plain(model, 0, 0, 32);
   request.spec = 0;
   add_dest(&request, 14, 0);
   victim = issue(model, &request);
-  CHECK_CODE(write_fill(model, victim, 0, 0x80, 1, -1), 0);
-  CHECK_CODE(dvr_core_kill(model, victim, 1, 4), 0);
-  expect_peek(model, 14, 0, 3, 0x80 + 3, 1, __LINE__);
-  expect_peek(model, 14, 0, 4, 0, 0, __LINE__);
-  expect_peek(model, 14, 1, 0, seeded(model, 14, 1, 0), 1, __LINE__);
-
-  /* a killed non-speculative writer saved nothing to restore from */
   request = plain(model, 0, 0, 32);
-  request.spec = 0;
-  add_dest(&request, 12, 0);
+  add_source(&request, 1, 14, 0);
+  reader = issue(model, &request);
+  CHECK_CODE(write_fill(model, victim, 0, 0x80, 1, -1), 0);
+  CHECK_CODE(dvr_core_kill(model, victim, 1, 4), DVR_ERR_KILL);
+  CHECK_CODE(dvr_core_kill(model, victim, 0, 0), DVR_ERR_KILL);
+  CHECK(dvr_core_in_flight(model) == 2, "refused kill dropped a tag");
+  CHECK(dvr_core_expected_tag(model) == (reader + 1) % DVR_TAGS,
+        "refused kill moved the expected tag");
+  CHECK_CODE(dvr_core_read(model, reader, 1, 0, data, flags), 0);
+  for (byte = 0; byte < 16; byte++) {
+    CHECK(data[byte] == 0x80 + byte && flags[byte],
+          "refused kill undid byte %d", byte);
+  }
+  CHECK_CODE(write_fill(model, victim, 1, 0x88, 1, 0), 0);
+  CHECK_CODE(dvr_core_commit(model, victim), 0);
+  CHECK_CODE(dvr_core_kill(model, reader, 0, 0), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "killed reader in flight");
+  for (byte = 0; byte < 16; byte++) {
+    expect_peek(model, 14, 0, byte, 0x80 + byte, 1, __LINE__);
+    expect_peek(model, 14, 1, byte, 0x88 + byte, 1, __LINE__);
+  }
+
+  /* fault of an EEW 16 destination inside a group, younger ERR_NONSPEC */
+  request = plain(model, 1, 0, 16);
+  add_dest(&request, 12, 1);
   victim = issue(model, &request);
   request = plain(model, 0, 0, 32);
+  request.spec = 0;
   add_dest(&request, 13, 0);
-  younger = issue(model, &request);
-  CHECK_CODE(write_fill(model, victim, 1, 0x90, 0, 0), 0);
-  CHECK_CODE(write_fill(model, younger, 0, 0x90, 1, 0), 0);
+  younger = dvr_core_expected_tag(model);
+  CHECK_CODE(dvr_core_issue(model, &request), DVR_ERR_NONSPEC);
+  CHECK_CODE(dvr_core_kill(model, younger, 0, 0), DVR_ERR_KILL);
+  CHECK_CODE(write_fill(model, victim, 0, 0xa0, 1, 0), 0);
+  CHECK_CODE(write_fill(model, victim, 1, 0xb0, 1, -1), 0);
+  CHECK_CODE(dvr_core_kill(model, victim, 1, 11), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "refused younger tag in flight");
+  CHECK(dvr_core_expected_tag(model) == victim, "fault did not rewind");
+  for (byte = 0; byte < 16; byte++) {
+    expect_peek(model, 12, 0, byte, 0xa0 + byte, 1, __LINE__);
+    expect_peek(model, 12, 1, byte,
+                byte < 6 ? 0xb0 + byte : seeded(model, 12, 1, byte), 1,
+                __LINE__);
+  }
+  CHECK(dvr_core_errors(model) == 0, "unexpected ordering errors");
+  dvr_core_free(model);
+}
+
+/* ERR_UNDO REFUSAL */
+
+static void test_undo_refusal(void) {
+  dvr_core *model = make(&config_undo);
+  dvr_issue_request request;
+  uint8_t data[DVR_MAX_DBYTES];
+  uint8_t enables[DVR_MAX_ENABLE_BYTES];
+  int older;
+  int victim;
+  int group;
+
+  seed(model, 2, 0);
+
+  /* refused speculative, killed, then resent without the flag */
+  request = plain(model, 0, 0, 16);
+  add_dest(&request, 4, 0);
+  older = issue(model, &request);
+  request = plain(model, 0, 0, 72);
+  add_dest(&request, 2, 0);
+  victim = request.tag;
+  CHECK_CODE(dvr_core_issue(model, &request), DVR_ERR_UNDO);
+  CHECK_CODE(write_fill(model, victim, 0, 0x10, 1, 0), DVR_ERR_OPERAND);
   CHECK_CODE(dvr_core_kill(model, victim, 0, 0), 0);
-  CHECK(dvr_core_in_flight(model) == 0, "killed tags in flight");
-  expect_peek(model, 12, 1, 0, 0, 0, __LINE__);
-  expect_peek(model, 12, 0, 0, 0x40, 1, __LINE__);
-  expect_peek(model, 13, 0, 0, seeded(model, 13, 0, 0), 1, __LINE__);
+  CHECK(dvr_core_expected_tag(model) == victim, "kill did not rewind");
+  CHECK(dvr_core_in_flight(model) == 1, "refused tag still in flight");
+
+  request.spec = 0;
+  CHECK_CODE(dvr_core_issue(model, &request), DVR_ERR_NONSPEC);
+  CHECK_CODE(dvr_core_kill(model, victim, 0, 0), DVR_ERR_KILL);
+  CHECK_CODE(dvr_core_commit(model, older), 0);
+  CHECK_CODE(dvr_core_commit(model, victim), 0);
+  CHECK(dvr_core_in_flight(model) == 1, "open older writer retired");
+
+  /* older committed but still writing */
+  request.tag = dvr_core_expected_tag(model);
+  victim = issue(model, &request);
+  CHECK_CODE(dvr_core_kill(model, victim, 0, 0), DVR_ERR_KILL);
+  CHECK_CODE(dvr_core_kill(model, victim, 1, 8), DVR_ERR_KILL);
+  CHECK_CODE(write_fill(model, older, 0, 0x20, 1, 0), 0);
+  CHECK_CODE(write_fill(model, older, 1, 0x28, 1, 0), 0);
+  for (group = 0; group <= 8; group++) {
+    CHECK_CODE(write_fill(model, victim, group, 0x30 + group, 1, -1), 0);
+  }
+  CHECK_CODE(dvr_core_commit(model, victim), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "resent tag not retired");
+  expect_peek(model, 2, 8, 7, 0x30 + 8 + 7, 1, __LINE__);
+  expect_peek(model, 2, 9, 0, seeded(model, 2, 9, 0), 1, __LINE__);
+  expect_peek(model, 4, 1, 2, 0x28 + 2, 1, __LINE__);
+
+  /* the resent load traps at element 20 and writes only below it */
+  request = plain(model, 0, 0, 72);
+  request.spec = 0;
+  add_dest(&request, 2, 0);
+  victim = issue(model, &request);
+  CHECK_CODE(write_fill(model, victim, 0, 0x40, 1, -1), 0);
+  CHECK_CODE(write_fill(model, victim, 1, 0x48, 1, -1), 0);
+  memset(data, 0, sizeof(data));
+  memset(enables, 0, sizeof(enables));
+  enables[0] = 0x0f;
+  CHECK_CODE(dvr_core_write(model, victim, 2, data, enables, 1, -1), 0);
+  CHECK_CODE(dvr_core_kill(model, victim, 1, 20), DVR_ERR_KILL);
+  enables[0] = 0;
+  for (group = 3; group <= 8; group++) {
+    CHECK_CODE(dvr_core_write(model, victim, group, data, enables, 1, -1), 0);
+  }
+  CHECK_CODE(dvr_core_commit(model, victim), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "trapped load not retired");
+  expect_peek(model, 2, 1, 7, 0x48 + 7, 1, __LINE__);
+  expect_peek(model, 2, 2, 3, 0, 1, __LINE__);
+  expect_peek(model, 2, 2, 4, 0x30 + 2 + 4, 1, __LINE__);
+  expect_peek(model, 2, 3, 0, 0x30 + 3, 1, __LINE__);
   CHECK(dvr_core_errors(model) == 0, "unexpected ordering errors");
   dvr_core_free(model);
 }
@@ -1237,6 +1364,7 @@ int main(void) {
   test_order();
   test_hazards();
   test_kill();
+  test_undo_refusal();
   test_reset();
   test_xlane();
 

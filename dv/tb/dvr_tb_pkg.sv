@@ -43,6 +43,11 @@ package dvr_tb_pkg;
   localparam int K_STORE = 9;
   localparam int K_READ = 10;
 
+  // ERROR CODES
+  localparam int ERR_UNDO = 8;
+  localparam int ERR_KILL = 14;
+  localparam int ERR_COMMIT = 15;
+
   // ERROR SOURCES
   localparam int SRC_ISSUE = 0;
   localparam int SRC_COMMIT = 1;
@@ -71,6 +76,10 @@ package dvr_tb_pkg;
   function automatic int rnd_range(int lo, int hi);
     if (hi <= lo) return lo;
     return lo + int'(rnd32() % (hi - lo + 1));
+  endfunction
+
+  function automatic string kill_word(bit fault);
+    return fault ? string'("fault") : string'("kill");
   endfunction
 
   function automatic bit chance(int pct);
@@ -158,6 +167,12 @@ package dvr_tb_pkg;
     bit killed;
     bit faulting;
 
+    // rollback roles
+    bit probe;
+    bit hold_fault;
+    bit no_fault;
+    int trap_at = -1;
+
     // bodies of vs1, vs2, vs3, mask and the destination
     int lo[4];
     int hi[4];
@@ -184,6 +199,7 @@ package dvr_tb_pkg;
     seq_c owner;
     int closed[int];
     int granted[int];
+    int saved[int];
 
     function string text();
       return $sformatf(
@@ -213,6 +229,35 @@ package dvr_tb_pkg;
           vd_eew,
           vd_elem0
       );
+    endfunction
+
+    // A fresh instance of the descriptor, for a resend or a restart.
+    function instr_c copy();
+      instr_c c;
+      c = new;
+      c.kind = kind;
+      c.vsew = vsew;
+      c.vlmul = vlmul;
+      c.vill = vill;
+      c.vl = vl;
+      c.vstart = vstart;
+      c.vm = vm;
+      c.src_en = src_en;
+      c.src_reg = src_reg;
+      c.src_eew = src_eew;
+      c.src_xlane = src_xlane;
+      c.src_elem0 = src_elem0;
+      c.vd_en = vd_en;
+      c.vd_reg = vd_reg;
+      c.vd_eew = vd_eew;
+      c.vd_elem0 = vd_elem0;
+      c.en_full_pct = en_full_pct;
+      c.split_pct = split_pct;
+      c.ld_lat_min = ld_lat_min;
+      c.ld_lat_max = ld_lat_max;
+      c.split_gap = split_gap;
+      c.no_fault = no_fault;
+      return c;
     endfunction
 
     function bit declared(int opnd);
@@ -560,7 +605,8 @@ package dvr_tb_pkg;
       if (eligible == 2) cur.load_blocked = 1;
       if (eligible == 1 && cur.write_blocked && cur.eligible_at < 0) cur.eligible_at = now;
       if (!ready) begin
-        if (eligible == 1) begin
+        // a read of a row with a restore pending waits for the drain
+        if (eligible == 1 && !core.kill_wait_rb && !core.draining) begin
           cur.eligible_wait++;
           if (cur.eligible_wait == 2 * cfg_nr + 1)
             fail($sformatf(
@@ -785,6 +831,7 @@ package dvr_tb_pkg;
       if (!cur.raw && cur.ins != null && !is_load) waw_war_check(core, cur.ins, cur.group);
       if (!cur.raw && cur.ins != null && cur.last) cur.ins.closed[cur.group] = now;
       err = dvr_model_write(cur.tag, cur.group, cur.data, cur.en, cur.last, is_load ? -1 : id);
+      if (err == 0 && cur.ins != null) cur.ins.saved[cur.group] = 1;
       if (cur.intent >= 0 && err != cur.intent)
         fail($sformatf(
              "model gives code %0d where the test expects %0d for a %s of tag %0d group %0d",
@@ -986,16 +1033,29 @@ package dvr_tb_pkg;
     endfunction
   endclass
 
+  // Clears the enables of elements at or above the element of a trap.
+  function automatic void trim_write(wr_item_c w, int first_element, int trap_at);
+    for (wr_item_c part = w; part != null; part = part.next)
+    for (int k = 0; k < MODEL_DBYTES; k++) if (first_element + k >= trap_at) part.en[k] = 1'b0;
+  endfunction
+
   // LOAD UNIT
+  // A non-speculative load saves nothing, so the unit never writes an
+  // element at or above one that may still fault. The trap is known before
+  // the first return here, so the unit sends the elements below it and
+  // closes the other groups empty.
   function automatic void load_dispatch(instr_c ins, port_c ld);
     int lat;
+    int per_group;
     wr_item_c w;
     ins.bodies();
     ins.next_beat = ins.nb;
+    per_group = cfg_dlen / eew_bits(ins.vd_eew);
     for (int g = ins.dlo; g <= ins.dhi; g++) begin
       lat = ins.ld_group_lat.exists(g) ? ins.ld_group_lat[g] :
           rnd_range(ins.ld_lat_min, ins.ld_lat_max);
       w = make_write(ins, g, rand_data(), ins.issue_cycle + lat);
+      if (ins.trap_at >= 0) trim_write(w, g * per_group, ins.trap_at);
       ld.add(w);
     end
     ins.check_finish();
@@ -1029,18 +1089,54 @@ package dvr_tb_pkg;
     bit d_cmt_raw;
     instr_c cmt_cur;
 
-    // kill and fault driver, off unless enabled
+    // kill and fault driver
     bit kill_en;
     bit fault_en;
     int kill_pct = 1;
+    int fault_pct = 1;
+    int trap_pct = 50;
+    bit restart_faults;
+    bit probe_after_rb;
     instr_c kill_cur;
-    bit kill_wait_rb;
+    bit kill_raw;  // aimed at a tag with an expected code
+    int kill_intent = -1;
     int kill_tag;
     bit kill_fault;
     int kill_index;
+    int kill_offered;
+    int kill_idle_refused;
+    bit kill_wait_rb;
+    int kill_cycle = -1;
+    int kill_live;
+    int kill_bound;
+    int kill_withdrawn;
+    instr_c cmt_force;
+    int cmt_cycle = -1;
+    instr_c undo_refused;
+    instr_c trap_ins;
     bit d_kill_valid;
     int d_kill_tag;
+    bit d_kill_fault;
+    int d_kill_index;
     int kill_count;
+    int fault_count;
+    int refused_kills;
+    int resend_count;
+    int trap_count;
+
+    // rollback figures
+    int rb_count;
+    longint rb_sum;
+    int rb_max;
+    int rb_last = -1;
+    int rb_over;
+    bit draining;
+    int drain_cur;
+    int drain_rollbacks;
+    longint drain_sum;
+    int drain_max;
+    int drain_over;
+    int live_max;
 
     function bit all_committed();
       foreach (inflight[i]) if (!inflight[i].committed) return 0;
@@ -1101,7 +1197,7 @@ package dvr_tb_pkg;
         fail($sformatf(
              "issue of tag %0d taken while the model still holds its slot: %s", exp_tag, ins.text()
              ));
-      else if (ins.intent < 0 && err != 0)
+      else if (ins.intent < 0 && err != 0 && !(err == ERR_UNDO && ins.spec_eff != 0))
         fail($sformatf("model refuses a generated instruction with code %0d: %s", err, ins.text()));
       ec.expect_err(SRC_ISSUE, err, exp_tag);
       for (int i = buffered.size() - 1; i >= 0; i--)
@@ -1109,16 +1205,38 @@ package dvr_tb_pkg;
       inflight.push_back(ins);
       iss_count++;
       last_progress = now;
+
+      // A destination no sub-log can hold is killed at once and sent again
+      // without the flag once every older instruction has committed.
+      if (err == ERR_UNDO && ins.intent < 0 && !ins.manual) begin
+        undo_refused = ins;
+        request_kill(ins, 0, 0);
+      end
+      ins.hold_fault = fault_en && err == 0 && ins.kind == K_LOAD && ins.spec_eff == 0 &&
+          !ins.manual && !ins.no_fault;
+      if (ins.hold_fault) begin
+        trap_ins = ins;
+        if (ins.vstart < ins.vl && chance(trap_pct))
+          ins.trap_at = rnd_range(ins.vstart, ins.vl - 1);
+      end
       if (err != 0) ins.finished = 1;
       else if (!ins.manual) issued.push_back(ins);
     endfunction
 
+    // A commit and a kill of one tag in one cycle is ERR_COMMIT.
     function void commit_handshake();
       int err;
+      bit same;
       if (!d_cmt_valid) return;
+      cmt_cycle = now;
       err = dvr_model_commit(d_cmt_tag);
       ec.expect_err(SRC_COMMIT, err, d_cmt_tag);
-      if (!d_cmt_raw) begin
+      same = kill_cycle == now && kill_tag == d_cmt_tag;
+      if (same && err != ERR_COMMIT)
+        fail($sformatf(
+             "model gives code %0d for a commit of tag %0d killed in the same cycle", err, d_cmt_tag
+             ));
+      if (!d_cmt_raw && !same) begin
         if (err != 0)
           fail($sformatf("model refuses the commit of tag %0d with code %0d", d_cmt_tag, err));
         cmt_cur.committed = 1;
@@ -1140,6 +1258,13 @@ package dvr_tb_pkg;
       d_cmt_valid = 0;
       d_cmt_raw = 0;
       cmt_cur = null;
+      if (cmt_force != null) begin
+        d_cmt_valid = 1;
+        d_cmt_tag = cmt_force.tag;
+        cmt_cur = cmt_force;
+        cmt_force = null;
+        return;
+      end
       if (d_kill_valid) return;
       if (raw_cmt.size() != 0) begin
         d_cmt_valid = 1;
@@ -1150,22 +1275,36 @@ package dvr_tb_pkg;
       if (hold_commit != 0) return;
       ins = oldest_uncommitted();
       if (ins == null || now < ins.commit_at) return;
+      if (ins == undo_refused) return;
+      if (trap_ins != null && ins.seq > trap_ins.seq) return;
       d_cmt_valid = 1;
       d_cmt_tag = ins.tag;
       cmt_cur = ins;
     endfunction
 
+    // Every instruction that may be killed or may fault goes speculative.
+    function bit may_undo(instr_c ins);
+      return kill_en || (fault_en && ins.kind == K_LOAD && !ins.no_fault);
+    endfunction
+
+    // An issue offered and not taken stays offered, so a kill waits for it.
     function void drive_issue();
+      bit offered;
+      offered = d_iss_valid && cur != null;
       d_iss_valid = 0;
       if (d_kill_valid || kill_wait_rb) return;
+      if (kill_pending() && !offered) return;
       if (cur == null && prog.size() != 0) begin
         if (fast || !chance(iss_idle_pct)) begin
           cur = prog.pop_front();
-          cur.spec_eff = (cur.spec >= 0) ? cur.spec : chance(spec_pct);
+          if (cur.spec >= 0) cur.spec_eff = cur.spec;
+          else cur.spec_eff = may_undo(cur) ? 1 : chance(spec_pct);
         end
       end
       if (cur == null) return;
-      if (cur.spec_eff == 0 && !cur.force_present && (!all_committed() || d_cmt_valid)) return;
+      if (cur.spec_eff == 0 && !cur.force_present &&
+          (!all_committed() || d_cmt_valid || trap_ins != null))
+        return;
       fast = 0;
       d_iss_valid = 1;
       if (cur.tag_override >= 0) d_iss_tag = cur.tag_override;
@@ -1174,30 +1313,160 @@ package dvr_tb_pkg;
     endfunction
 
     // KILL DRIVER
+    function bit kill_pending();
+      return kill_raw || kill_cur != null;
+    endfunction
+
+    function void request_kill(instr_c target, bit fault, int index);
+      kill_cur = target;
+      kill_raw = 0;
+      kill_intent = -1;
+      kill_fault = fault;
+      kill_index = fault ? index : 0;
+      kill_offered = 0;
+      if (fault) target.faulting = 1;
+    endfunction
+
+    function void raw_kill(int tag, bit fault, int index, int intent);
+      kill_cur = null;
+      kill_raw = 1;
+      kill_intent = intent;
+      kill_tag = tag;
+      kill_fault = fault;
+      kill_index = index;
+      kill_offered = 0;
+    endfunction
+
+    // Upper bound of the live undo entries of a lane: every group that an
+    // uncommitted speculative instruction has handed over.
+    function int live_entries();
+      int n;
+      n = 0;
+      foreach (inflight[i])
+      if (inflight[i].spec_eff != 0 && !inflight[i].committed) n += inflight[i].saved.num();
+      return n;
+    endfunction
+
+    function void drain_fold();
+      if (kill_cycle >= 0) begin
+        drain_rollbacks++;
+        drain_sum += drain_cur;
+        if (drain_cur > drain_max) drain_max = drain_cur;
+        if (drain_cur > kill_bound) drain_over++;
+      end
+      drain_cur = 0;
+    endfunction
+
+    // s_kill_ready may stay low only while a rollback or a drain runs. One
+    // cycle of slack covers the end of the drain.
+    function void kill_ready_check(bit ready, bit rollback, bit drain);
+      if (!d_kill_valid || ready) begin
+        kill_idle_refused = 0;
+        return;
+      end
+      if (rollback || drain || kill_wait_rb) kill_idle_refused = 0;
+      else kill_idle_refused++;
+      if (kill_idle_refused == 2)
+        fail($sformatf(
+             "%s of tag %0d not taken with no rollback or drain running",
+             kill_word(
+                 d_kill_fault
+             ),
+             d_kill_tag
+             ));
+    endfunction
+
     function void kill_handshake(bit ready);
       int err;
+      int tag;
+      instr_c target;
       if (!d_kill_valid || !ready) return;
-      err = dvr_model_kill(kill_cur.tag, kill_fault, kill_index);
-      if (err != 0)
+      tag = d_kill_tag;
+      err = dvr_model_kill(tag, kill_fault, kill_index);
+      ec.expect_err(SRC_KILL, err, tag);
+      target = kill_cur;
+      if (kill_raw) begin
+        if (kill_intent >= 0 && err != kill_intent)
+          fail($sformatf(
+               "model gives code %0d where the test expects %0d for a %s of tag %0d",
+               err,
+               kill_intent,
+               kill_word(
+                   kill_fault
+               ),
+               tag
+               ));
+        if (err != 0 && kill_offered != 1)
+          fail($sformatf(
+               "refused %s of tag %0d (code %0d) taken after %0d cycles, not at once",
+               kill_word(
+                   kill_fault
+               ),
+               tag,
+               err,
+               kill_offered
+               ));
+        kill_raw = 0;
+        kill_offered = 0;
+        if (err != 0) begin
+          refused_kills++;
+          return;
+        end
+        foreach (inflight[i]) if (inflight[i].tag == tag) target = inflight[i];
+        if (target == null) begin
+          fail($sformatf("model takes a kill of tag %0d that the core does not hold", tag));
+          return;
+        end
+      end else if (err != 0) begin
         fail($sformatf(
-             "model refuses the %s of tag %0d with code %0d",
-             kill_fault ? "fault" : "kill",
-             kill_cur.tag,
-             err
-             ));
-      ec.expect_err(SRC_KILL, err, kill_cur.tag);
-      kill_tag = kill_cur.tag;
+             "model refuses the %s of tag %0d with code %0d", kill_word(kill_fault), tag, err));
+        kill_cur = null;
+        kill_offered = 0;
+        return;
+      end
+
+      drain_fold();
+      kill_tag   = tag;
+      kill_cycle = now;
+      kill_live  = live_entries();
+      kill_bound = kill_live / cfg_banks + 6;
+      if (kill_live > live_max) live_max = kill_live;
       for (int i = inflight.size() - 1; i >= 0; i--)
-      if (inflight[i].seq >= kill_cur.seq) begin
+      if (inflight[i].seq >= target.seq) begin
         inflight[i].killed = 1;
         inflight.delete(i);
       end
+      if (kill_fault) begin
+        fault_count++;
+        if (target.kind == K_LOAD) buffered.push_back(target);
+        if (restart_faults && !target.manual) prog.push_front(restart(target, kill_index));
+      end else begin
+        kill_count++;
+      end
+      if (target == undo_refused) begin
+        instr_c again;
+        again = target.copy();
+        again.spec = 0;
+        prog.push_front(again);
+        undo_refused = null;
+        resend_count++;
+      end
       kill_cur = null;
+      kill_offered = 0;
       kill_wait_rb = 1;
-      kill_count++;
+      last_progress = now;
+    endfunction
+
+    function instr_c restart(instr_c ins, int vstart);
+      instr_c again;
+      again = ins.copy();
+      again.vstart = vstart;
+      return again;
     endfunction
 
     function void rollback_seen(bit valid, int tag, bit fault, int vstart);
+      int latency;
+      instr_c probe;
       if (!valid) return;
       if (!kill_wait_rb) begin
         fail("rollback done without a kill");
@@ -1213,7 +1482,38 @@ package dvr_tb_pkg;
              fault,
              vstart
              ));
-      kill_wait_rb = 0;
+      latency = now - kill_cycle;
+      rb_last = latency;
+      rb_count++;
+      rb_sum += latency;
+      if (latency > rb_max) rb_max = latency;
+      if (latency > kill_bound) begin
+        rb_over++;
+        fail($sformatf(
+             "rollback done %0d cycles after the %s of tag %0d, beyond %0d live entries / %0d banks + 6 = %0d",
+             latency,
+             kill_word(
+                 kill_fault
+             ),
+             kill_tag,
+             kill_live,
+             cfg_banks,
+             kill_bound
+             ));
+      end
+      kill_wait_rb  = 0;
+      last_progress = now;
+
+      // every register read back behind the rollback
+      if (probe_after_rb)
+        for (int r = 24; r >= 0; r -= 8) begin
+          probe = new_instr(K_READ, 0, 3, vlmax_of(0, 3));
+          probe.src_en[1] = 1;
+          probe.src_reg[1] = r;
+          probe.src_eew[1] = 0;
+          probe.probe = 1;
+          prog.push_front(probe);
+        end
     endfunction
 
     // A load faults at the first element of its lowest open group, so every
@@ -1221,42 +1521,60 @@ package dvr_tb_pkg;
     function void pick_fault();
       instr_c x;
       int g;
+      int element;
       x = oldest_uncommitted();
-      if (x == null || x.kind != K_LOAD || x.exp_err != 0 || x.manual) return;
+      if (x == null || x.kind != K_LOAD || x.exp_err != 0 || x.manual || x.spec_eff == 0) return;
       g = x.dlo;
       while (g <= x.dhi && x.closed.exists(g)) g++;
       if (g > x.dhi) return;
-      kill_cur   = x;
-      kill_fault = 1;
-      kill_index = g * cfg_dlen / eew_bits(x.vd_eew);
-      if (kill_index < x.vstart) kill_index = x.vstart;
-      x.faulting = 1;
+      element = g * cfg_dlen / eew_bits(x.vd_eew);
+      request_kill(x, 1, (element < x.vstart) ? x.vstart : element);
+    endfunction
+
+    function void pick_kill();
+      instr_c cands[$];
+      foreach (inflight[i])
+      if (!inflight[i].committed && inflight[i].spec_eff != 0 && !inflight[i].manual &&
+          !inflight[i].probe)
+        cands.push_back(inflight[i]);
+      if (cands.size() != 0) request_kill(cands[rnd_range(0, cands.size()-1)], 0, 0);
     endfunction
 
     function void drive_kill();
-      instr_c cands[$];
       d_kill_valid = 0;
-      if (!kill_en || kill_wait_rb) return;
-      if (kill_cur == null && chance(kill_pct)) begin
-        if (fault_en) begin
-          pick_fault();
-        end else begin
-          foreach (inflight[i])
-          if (!inflight[i].committed && inflight[i].spec_eff != 0 && !inflight[i].manual)
-            cands.push_back(inflight[i]);
-          if (cands.size() != 0) kill_cur = cands[rnd_range(0, cands.size()-1)];
-          kill_fault = 0;
-          kill_index = 0;
-        end
-      end
-      if (kill_cur == null) return;
-      if (kill_cur.committed) begin
+      if (kill_wait_rb) return;
+      if (!kill_pending() && kill_en && chance(kill_pct)) pick_kill();
+      if (!kill_pending() && fault_en && chance(fault_pct)) pick_fault();
+      if (!kill_pending()) return;
+      if (kill_cur != null && kill_cur.committed) begin
         kill_cur.faulting = 0;
         kill_cur = null;
+        kill_withdrawn++;
         return;
       end
+      if (d_iss_valid && cur != null) return;
       d_kill_valid = 1;
-      d_kill_tag   = kill_cur.tag;
+      d_kill_tag   = kill_raw ? kill_tag : kill_cur.tag;
+      d_kill_fault = kill_fault;
+      d_kill_index = kill_index;
+      kill_offered++;
+    endfunction
+
+    // A load sent without the flag that traps at element i has written
+    // only below i. Every younger instruction is killed and the load
+    // restarts from vstart = i.
+    function void trap_check();
+      instr_c younger;
+      if (trap_ins == null || !trap_ins.finished || kill_pending() || kill_wait_rb) return;
+      if (trap_ins.trap_at >= 0) begin
+        foreach (inflight[i])
+        if (inflight[i].seq > trap_ins.seq && younger == null) younger = inflight[i];
+        if (younger != null) request_kill(younger, 0, 0);
+        prog.push_front(restart(trap_ins, trap_ins.trap_at));
+        prog[0].no_fault = 1;
+        trap_count++;
+      end
+      trap_ins = null;
     endfunction
 
     function void flush();
@@ -1267,14 +1585,21 @@ package dvr_tb_pkg;
       buffered.delete();
       raw_cmt.delete();
       kill_cur = null;
+      kill_raw = 0;
       kill_wait_rb = 0;
+      kill_offered = 0;
+      kill_idle_refused = 0;
+      cmt_force = null;
+      undo_refused = null;
+      trap_ins = null;
       d_iss_valid = 0;
       d_cmt_valid = 0;
       d_kill_valid = 0;
     endfunction
 
     function bit idle();
-      return prog.size() == 0 && cur == null && inflight.size() == 0 && raw_cmt.size() == 0;
+      return prog.size() == 0 && cur == null && inflight.size() == 0 && raw_cmt.size() == 0 &&
+          !kill_pending() && !kill_wait_rb && trap_ins == null;
     endfunction
   endclass
 
@@ -1324,7 +1649,13 @@ package dvr_tb_pkg;
     bit in_xl_ready;
     bit in_xl_valid;
     bit in_undo_stall;
+    bit in_perf_rollback;
+    bit in_perf_drain;
+    int kill_limit = 500;
     longint st_undo;
+    longint st_iss_held;
+    longint st_iss_held_undo;
+    longint st_undo_free;  // stall pulses while no issue is held
     longint st_ld_reserve;
 
     // drive
@@ -1473,8 +1804,11 @@ package dvr_tb_pkg;
         if (first_after_reset && core.d_iss_valid && !in_iss_ready)
           fail("the issue presented in the first cycle after reset was not taken");
         first_after_reset = 0;
+        core.kill_ready_check(in_kill_ready, in_perf_rollback, in_perf_drain);
         core.kill_handshake(in_kill_ready);
         core.rollback_seen(in_rb_valid, in_rb_tag, in_rb_fault, in_rb_vstart);
+        core.draining = in_perf_drain;
+        if (in_perf_drain) core.drain_cur++;
         st_undo += in_undo_stall;
         count_load_reserve();
         foreach (rp[p]) begin
@@ -1490,10 +1824,18 @@ package dvr_tb_pkg;
         foreach (rp[p]) rp[p].grant(in_rd_ready[p]);
         foreach (wp[p]) wp[p].accept(in_wr_ready[p], in_ld_tag_ready);
         ld.accept(in_ld_ready, in_ld_tag_ready);
+        if (core.d_iss_valid && !in_iss_ready) begin
+          st_iss_held++;
+          st_iss_held_undo += in_undo_stall;
+        end else begin
+          st_undo_free += in_undo_stall;
+        end
         core.commit_handshake();
         core.issue_handshake(in_iss_ready);
         while (core.issued.size() != 0) dispatch(core.issued.pop_front());
         core.retire();
+        core.trap_check();
+        dvr_model_cycle(in_kill_ready);
         if (!core.idle() && now - core.last_progress > wd_limit && !wd_fired) begin
           wd_fired = 1;
           fail($sformatf(
@@ -1501,6 +1843,28 @@ package dvr_tb_pkg;
                wd_limit,
                core.inflight.size(),
                (core.inflight.size() != 0) ? core.inflight[0].text() : "none"
+               ));
+        end
+        if (core.kill_offered > kill_limit && !wd_fired) begin
+          wd_fired = 1;
+          fail($sformatf(
+               "watchdog: %s of tag %0d offered for %0d cycles and not taken",
+               kill_word(
+                   core.d_kill_fault
+               ),
+               core.d_kill_tag,
+               core.kill_offered
+               ));
+        end
+        if (core.kill_wait_rb && now - core.kill_cycle > kill_limit && !wd_fired) begin
+          wd_fired = 1;
+          fail($sformatf(
+               "watchdog: no rollback done %0d cycles after the %s of tag %0d",
+               now - core.kill_cycle,
+               kill_word(
+                   core.kill_fault
+               ),
+               core.kill_tag
                ));
         end
       end
@@ -1677,6 +2041,17 @@ package dvr_tb_pkg;
             "PERF %s %s: dependent reads behind a write-port producer %0d, granted in the first eligible cycle %0d (%0.3f), mean delay %0.2f cycles",
             test, cfg_name, dr, df, (dr != 0) ? real'(df) / real'(dr) : 0.0,
             (dr != 0) ? real'(dd) / real'(dr) : 0.0);
+      end
+
+      if (core.kill_cycle >= 0) begin
+        core.drain_fold();
+        $display(
+            "PERF %s %s: rollbacks %0d of %0d kills and %0d faults, rollback done mean %0.2f max %0d cycles, %0d beyond the bound, drain mean %0.2f max %0d cycles, %0d beyond the bound, live entries at most %0d",
+            test, cfg_name, core.rb_count, core.kill_count, core.fault_count,
+            (core.rb_count != 0) ? real'(core.rb_sum) / real'(core.rb_count) : 0.0, core.rb_max,
+            core.rb_over,
+            (core.drain_rollbacks != 0) ? real'(core.drain_sum) / real'(core.drain_rollbacks) : 0.0,
+            core.drain_max, core.drain_over, core.live_max);
       end
 
       // refused reads are granted but raise no grant pulse

@@ -1,4 +1,5 @@
 +incdir+dv/model
++incdir+dv/tb
 dv/macros/fakeregfile_64x64.v
 dv/macros/fakeregfile_128x64.v
 dv/checkers/dvr_top_chk.sv

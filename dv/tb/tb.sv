@@ -258,6 +258,8 @@ module tb #(
       env.in_xl_ready = s_xl_ready;
       env.in_xl_valid = m_xl_valid;
       env.in_undo_stall = m_perf_iss_undo_stall;
+      env.in_perf_rollback = m_perf_rollback;
+      env.in_perf_drain = m_perf_drain;
 
       env.step();
 
@@ -293,8 +295,8 @@ module tb #(
       s_cmt_tag <= 3'(env.core.d_cmt_tag);
       s_kill_valid <= env.core.d_kill_valid;
       s_kill_tag <= 3'(env.core.d_kill_tag);
-      s_kill_fault <= 1'b0;
-      s_kill_index <= '0;
+      s_kill_fault <= env.core.d_kill_fault;
+      s_kill_index <= VL_W'(env.core.d_kill_index);
 
       // reads
       for (int p = 0; p < NR; p++) begin
@@ -459,17 +461,53 @@ module tb #(
              env.injected);
   endtask
 
+  // age of a load among the loads that still have returns to hand over,
+  // 0 for the oldest
+  function automatic int load_age(instr_c ins);
+    int age;
+    age = 0;
+    foreach (env.core.inflight[i]) begin
+      if (env.core.inflight[i] == ins) return age;
+      if (env.core.inflight[i].kind == K_LOAD && env.core.inflight[i].exp_err == 0 &&
+          !env.core.inflight[i].finished)
+        age++;
+    end
+    return age;
+  endfunction
+
   task automatic test_chain_stream();
     instr_c ld;
     instr_c fma;
     instr_c st;
+    instr_c stores[$];
     int vlmax;
     int warm;
     int span;
     int start;
     int it;
+    int port;
+    int opnd;
+    int cycles;
+    int completed;
     longint req;
     longint gnt;
+    longint port_req;
+    longint port_gnt;
+    longint raw_load;
+    longint raw_acc;
+    longint conflict;
+    longint other;
+    longint pulse_skew;
+    longint ld_refused_tag;
+    longint ld_refused_other;
+    longint ld_held;
+    longint load_wait[3];
+    longint load_blocked[3];
+    real rate;
+    bit waiting;
+    bit age_waiting[3];
+    bit age_blocked[3];
+    int age;
     bit measuring;
     bit done;
     warm = 3000;
@@ -484,6 +522,22 @@ module tb #(
     vlmax = vlmax_of(2, 3);
     start = now;
     it = 0;
+    cycles = 0;
+    completed = 0;
+    req = 0;
+    gnt = 0;
+    raw_load = 0;
+    raw_acc = 0;
+    conflict = 0;
+    other = 0;
+    pulse_skew = 0;
+    ld_refused_tag = 0;
+    ld_refused_other = 0;
+    ld_held = 0;
+    foreach (load_wait[i]) begin
+      load_wait[i] = 0;
+      load_blocked[i] = 0;
+    end
     measuring = 0;
     done = 0;
     while (!done) begin
@@ -497,6 +551,7 @@ module tb #(
         env.core.prog.push_back(ld);
         env.core.prog.push_back(fma);
         env.core.prog.push_back(st);
+        stores.push_back(st);
         it++;
       end
       tick(1);
@@ -506,20 +561,337 @@ module tb #(
         foreach (env.sq_fma.rp[p]) env.sq_fma.rp[p].win = 1;
       end else if (measuring && now - start >= span) begin
         foreach (env.sq_fma.rp[p]) env.sq_fma.rp[p].win = 0;
+        measuring = 0;
         done = 1;
+      end
+
+      // iterations completed
+      while (stores.size() != 0 && stores[0].finished) begin
+        void'(stores.pop_front());
+        if (measuring) completed++;
+      end
+      if (!measuring) continue;
+      cycles++;
+
+      // FMA read ports
+      // The read ports count the same window at the clock edge, so the
+      // breakdown below must add up to their figures.
+      foreach (env.sq_fma.rp[i]) begin
+        port = env.sq_fma.rp[i].id;
+        if (m_perf_rd_grant[port] != (s_rd_valid[port] && s_rd_ready[port])) pulse_skew++;
+        if (!s_rd_valid[port]) continue;
+        req++;
+        opnd = int'(s_rd_opnd[port*2+:2]);
+        if (s_rd_ready[port]) gnt++;
+        else if (m_perf_rd_hazard[port] && opnd == 1) raw_load++;
+        else if (m_perf_rd_hazard[port] && opnd == 2) raw_acc++;
+        else if (m_perf_rd_conflict[port]) conflict++;
+        else other++;
+      end
+
+      // load port
+      if (s_ld_valid && !s_ld_ready) begin
+        if (!m_ld_tag_ready[s_ld_tag]) ld_refused_tag++;
+        else ld_refused_other++;
+      end
+      waiting = 0;
+      age_waiting = '{0, 0, 0};
+      age_blocked = '{0, 0, 0};
+      foreach (env.ld.pool[i])
+      if (!env.ld.pool[i].raw && env.ld.pool[i].avail <= now) begin
+        waiting = 1;
+        age = load_age(env.ld.pool[i].ins);
+        if (age > 2) age = 2;
+        age_waiting[age] = 1;
+        if (!m_ld_tag_ready[env.ld.pool[i].tag]) age_blocked[age] = 1;
+      end
+      if (waiting && !s_ld_valid) ld_held++;
+      foreach (age_waiting[i]) begin
+        load_wait[i] += age_waiting[i];
+        load_blocked[i] += age_blocked[i];
       end
     end
     wait_idle("chain stream");
-    req = 0;
-    gnt = 0;
+
+    port_req = 0;
+    port_gnt = 0;
     foreach (env.sq_fma.rp[p]) begin
-      req += env.sq_fma.rp[p].win_req;
-      gnt += env.sq_fma.rp[p].win_grant;
+      port_req += env.sq_fma.rp[p].win_req;
+      port_gnt += env.sq_fma.rp[p].win_grant;
     end
+    rate = (req != 0) ? real'(gnt) / real'(req) : 0.0;
     $display(
         "PERF chain_stream %s: %0d iterations, FMA read ports granted %0d of %0d requesting cycles (%0.3f) over %0d cycles",
-        cfg_name, it, gnt, req, (req != 0) ? real'(gnt) / real'(req) : 0.0, span);
+        cfg_name, it, port_gnt, port_req,
+        (port_req != 0) ? real'(port_gnt) / real'(port_req) : 0.0, span);
+    $display(
+        "PERF chain_stream %s: window of %0d cycles after %0d of warm-up, %0d iterations completed in it",
+        cfg_name, cycles, warm, completed);
+    $display(
+        "PERF chain_stream %s: FMA requesting cycles not granted %0d: RAW on the loaded operand %0d, RAW on the accumulator %0d, bank conflict %0d, other %0d",
+        cfg_name, req - gnt, raw_load, raw_acc, conflict, other);
+    $display(
+        "PERF chain_stream %s: load port offers refused %0d (tag not taken %0d, other %0d), cycles with a return waiting and none offered %0d",
+        cfg_name, ld_refused_tag + ld_refused_other, ld_refused_tag, ld_refused_other, ld_held);
+    $display(
+        "PERF chain_stream %s: cycles with a return waiting (tag not taken) of the oldest open load %0d (%0d), the second %0d (%0d), a younger one %0d (%0d)",
+        cfg_name, load_wait[0], load_blocked[0], load_wait[1], load_blocked[1], load_wait[2],
+        load_blocked[2]);
+
     if (req == 0) fail("chain stream: the FMA read ports never requested in the window");
+    if (cycles != span)
+      fail($sformatf("chain stream: window of %0d cycles, %0d intended", cycles, span));
+    if (req != port_req || gnt != port_gnt)
+      fail($sformatf(
+           "chain stream: breakdown counted %0d grants of %0d requests, the read ports %0d of %0d",
+           gnt,
+           req,
+           port_gnt,
+           port_req
+           ));
+    if (pulse_skew != 0)
+      fail(
+          $sformatf(
+          "chain stream: m_perf_rd_grant differed from the grant of its cycle %0d times", pulse_skew
+          ));
+
+    // The target applies to the large build only.
+    if (cfg_name == "large" && rate < 0.9)
+      fail($sformatf(
+           "chain stream: FMA read ports granted %0d of %0d requesting cycles (%0.1f%%), the target is at least 90%%",
+           gnt,
+           req,
+           100.0 * rate
+           ));
+  endtask
+
+  // Bit x.tag of m_ld_tag_ready against the range of free entries and of
+  // older open instructions that the testbench can tell. Returns 1 where the
+  // bit must be high, 2 where it must be low and 0 where either is legal.
+  function automatic int tag_ready_bound(int round, instr_c x, string name, int free_min,
+                                         int free_max, int open_min, int open_max);
+    if (free_min > open_max) begin
+      if (!m_ld_tag_ready[x.tag])
+        fail($sformatf(
+             "buffer_drain round %0d: m_ld_tag_ready[%0d] of the %s load low with at least %0d free entries and at most %0d older open instructions",
+             round,
+             x.tag,
+             name,
+             free_min,
+             open_max
+             ));
+      return 1;
+    end
+    if (free_max <= open_min) begin
+      if (m_ld_tag_ready[x.tag])
+        fail($sformatf(
+             "buffer_drain round %0d: m_ld_tag_ready[%0d] of the %s load high with at most %0d free entries and at least %0d older open instructions",
+             round,
+             x.tag,
+             name,
+             free_max,
+             open_min
+             ));
+      return 2;
+    end
+    return 0;
+  endfunction
+
+  // Load a (v8) is older than load b (v16). The test holds back the reads of
+  // r, which is older than b and reads v16, so every return of b waits on
+  // WAR and stays in the transfer buffer. c reads v8, and its grants show
+  // when the returns of a have left the buffer. With a pace, the groups of a
+  // come in order that many cycles apart, so those grants bound the free
+  // entries tightly. Pace 0 makes them all ready at once.
+  task automatic drain_round(int round, bit r_dest, bit r_first, int split, int pace);
+    instr_c a;
+    instr_c b;
+    instr_c c;
+    instr_c r;
+    int vlmax;
+    int ngrp;
+    int rport;
+    int cport;
+    int t0;
+    int a_in[];
+    int a_at[$];
+    int a_total;
+    int a_proven;
+    int a_open_min;
+    int a_open_max;
+    int a_refused;
+    int a_low;
+    int a_high;
+    int a_high_drain;
+    int b_in;
+    int b_fill;
+    int b_limit;
+    int b_low;
+    int first_offer;
+    int last_accept;
+    int occ_min;
+    int occ_max;
+    int group;
+    vlmax = vlmax_of(2, 3);
+    ngrp = 8 * WPR;
+    rport = env.sq_fma.rp[0].id;
+    cport = env.sq_store.rp[0].id;
+    a = mk_load(8, 2, 2, 3, vlmax);
+    a.spec = 1;
+    a.en_full_pct = 100;
+    a.split_pct = split;
+    a.ld_lat_min = 80;
+    a.ld_lat_max = 80;
+    if (pace > 0) for (int g = 0; g < ngrp; g++) a.ld_group_lat[g] = 80 + pace * g;
+    r = mk_read(16, 2, 2, 3, vlmax);
+    r.manual = 1;
+    r.spec = 1;
+    r.intent = 0;
+    if (r_dest) begin
+      r.vd_en  = 1;
+      r.vd_reg = 24;
+    end
+    b = mk_load(16, 2, 2, 3, vlmax);
+    b.spec = 1;
+    b.en_full_pct = 100;
+    b.split_pct = split;
+    b.ld_lat_min = 20;
+    b.ld_lat_max = 20;
+    c = mk_read(8, 2, 2, 3, vlmax);
+    c.spec = 1;
+    if (r_first) push(r);
+    push(a);
+    if (!r_first) push(r);
+    push(b);
+    push(c);
+
+    a_in = new[ngrp];
+    foreach (a_in[g]) a_in[g] = 0;
+    a_total = 0;
+    a_proven = 0;
+    a_refused = 0;
+    a_low = 0;
+    a_high = 0;
+    a_high_drain = 0;
+    b_in = 0;
+    b_fill = -1;
+    b_limit = 8 - 1 - r_dest;
+    b_low = 0;
+    first_offer = -1;
+    last_accept = -1;
+    t0 = now;
+    while (!(a.finished && c.finished)) begin
+      tick(1);
+      if (now - t0 > 4000) begin
+        fail($sformatf(
+             "buffer_drain round %0d: older load not drained in 4000 cycles, %0d of its returns taken, the younger load holds %0d entries",
+             round,
+             a_total,
+             b_in
+             ));
+        break;
+      end
+
+      // returns of a known to have left
+      if (s_rd_valid[cport] && s_rd_ready[cport] && int'(s_rd_tag[cport*3+:3]) == c.tag) begin
+        group = int'(s_rd_group[cport*GRP_W+:GRP_W]);
+        a_proven += a_in[group];
+      end
+
+      // entries taken before this cycle
+      // A return leaves in the cycle after its handshake at the earliest, and
+      // its entry counts as free from the cycle after the leave.
+      occ_max = b_in + a_total - a_proven;
+      occ_min = b_in;
+      foreach (a_at[i]) if (a_at[i] >= now - 1) occ_min++;
+      a_open_min = a.finished ? 0 : 1;
+      a_open_max = (a.finished && a_proven == a_total) ? 0 : 1;
+
+      // tag readies against the rule
+      if (a.tag >= 0 && a.issue_cycle <= now && !a.finished)
+        if (tag_ready_bound(
+                round, a, "older", 8 - occ_max, 8 - occ_min, r_first && r_dest, r_first && r_dest
+            ) == 1) begin
+          a_high++;
+          if (first_offer >= 0) a_high_drain++;
+        end
+      if (b.tag >= 0 && b.issue_cycle <= now && !b.finished)
+        if (tag_ready_bound(
+                round,
+                b,
+                "younger",
+                8 - occ_max,
+                8 - occ_min,
+                a_open_min + r_dest,
+                a_open_max + r_dest
+            ) == 2)
+          b_low++;
+
+      // returns offered and taken in this cycle
+      if (first_offer >= 0 && !a.finished && !m_ld_tag_ready[a.tag]) a_low++;
+      if (s_ld_valid && int'(s_ld_tag) == a.tag) begin
+        if (first_offer < 0) begin
+          first_offer = now;
+          b_fill = b_in;
+        end
+        if (!s_ld_ready) a_refused++;
+      end
+      if (s_ld_valid && s_ld_ready && int'(s_ld_tag) == b.tag) b_in++;
+      if (s_ld_valid && s_ld_ready && int'(s_ld_tag) == a.tag) begin
+        group = int'(s_ld_group);
+        a_in[group]++;
+        a_total++;
+        a_at.push_back(now);
+        last_accept = now;
+      end
+    end
+    $display(
+        "PERF buffer_drain %s: round %0d pace %0d, the younger load took %0d entries with %0d older open instructions, the older load's %0d returns were taken from its first offer at cycle %0d to its last accept at cycle %0d, %0d cycles, its tag not taken in %0d of them, %0d offers refused",
+        cfg_name, round, pace, b_fill, 1 + r_dest, a_total, first_offer, last_accept,
+        last_accept - first_offer + 1, a_low, a_refused);
+    $display(
+        "CHECK buffer_drain %s: round %0d, m_ld_tag_ready bound high for the older load in %0d cycles, %0d of them after its first return, and low for the younger in %0d",
+        cfg_name, round, a_high, a_high_drain, b_low);
+    if (b_fill != b_limit)
+      fail($sformatf(
+           "buffer_drain round %0d: the younger load took %0d entries before the older load's first return, the rule lets it take %0d",
+           round,
+           b_fill,
+           b_limit
+           ));
+    if (b_low == 0 || a_high == 0)
+      fail($sformatf(
+           "buffer_drain round %0d: the younger load was never held at its limit (%0d cycles) or the older load never owed an entry (%0d cycles)",
+           round,
+           b_low,
+           a_high
+           ));
+    if (pace > 0 && a_high_drain == 0)
+      fail($sformatf(
+           "buffer_drain round %0d: no free entry of the older load was proven while it drained",
+           round
+           ));
+
+    // release b
+    for (int g = 0; g < ngrp; g++) env.rp[rport].push_raw(r.tag, 1, g, 0);
+    if (r_dest) for (int g = 0; g < ngrp; g++) env.wp[g%NW].add(raw_item(r.tag, g, 1, 0));
+    while (!env.rp[rport].idle()) tick(1);
+    foreach (env.wp[p]) while (!env.wp[p].idle()) tick(1);
+    r.finished = 1;
+    wait_idle("buffer drain round");
+    tick(100);
+  endtask
+
+  task automatic test_buffer_drain();
+    init_regs();
+    env.set_idle(0, 0, 0);
+    tick(100);
+    drain_round(0, 0, 0, 0, 0);
+    drain_round(1, 1, 0, 0, 0);
+    drain_round(2, 1, 1, 30, 0);
+    drain_round(3, 0, 0, 30, 0);
+    drain_round(4, 0, 0, 0, 4);
+    drain_round(5, 1, 1, 0, 2);
   endtask
 
   // A younger load to the register fills the transfer buffer while the
@@ -926,33 +1298,94 @@ module tb #(
 
   task automatic test_reset_traffic();
     instr_c first;
+    wr_item_c w;
     int cycles_left;
+    int last;
+    int rport;
+    int rd_at;
+    int wr_at;
+    int ld_at;
     init_regs();
     env.set_idle(15, 15, 20);
     env.check_perf_sum = 0;
+    rport = env.sq_fma.rp[0].id;
     for (int r = 0; r < 5; r++) begin
+      // traffic until a read, a write and a load return are all in flight
       cycles_left = rnd_range(150, 600);
-      while (cycles_left > 0) begin
+      rd_at = -10;
+      wr_at = -10;
+      ld_at = -10;
+      while (cycles_left > 0 || now - rd_at > 1 || now != wr_at || now - ld_at > 1) begin
         if (env.core.prog.size() < 4) env.core.prog.push_back(gen_random(pick_kind(), 3));
         tick(1);
         cycles_left--;
+        if ((s_rd_valid & s_rd_ready) != 0) rd_at = now;
+        if ((s_wr_valid & s_wr_ready) != 0) wr_at = now;
+        if (s_ld_valid && s_ld_ready) ld_at = now;
+        if (cycles_left < -5000) begin
+          fail("reset_traffic: no cycle with a read, a write and a load return in flight");
+          break;
+        end
       end
+      $display(
+          "CHECK reset_traffic %s: reset %0d after cycle %0d, last read grant at %0d, write accept at %0d, load return at %0d",
+          cfg_name, r, now, rd_at, wr_at, ld_at);
       env.reset(rnd_range(1, 4));
-      tick(1);
+      while (env.rst_pending != 0) tick(1);
+      if (rst_n) fail("reset_traffic: rst_n high in the last reset cycle");
+      last = now;
+
+      // FIRST CYCLE AFTER RESET
+      // Tag 0 is issued while the read, write and load ports each carry a
+      // request of tag 4, which is not in flight and must be taken at once.
       env.core.prog.delete();
-      first = mk_read(8, 0, 0, 0, vlmax_of(0, 0));
+      first = mk_op(K_ALU, 9, -1, 8, 0, 0, DBYTES);
+      first.manual = 1;
       first.spec = 1;
       first.intent = 0;
       env.core.prog.push_back(first);
       env.core.fast = 1;
-      env.sq_store.rp[0].fast = 1;
-      env.sq_store.rp[0].idle_pct = 0;
-      while (env.rst_pending != 0 || !rst_n) tick(1);
-      tick(3);
-      if (first.tag != 0 || first.issue_cycle == 0)
+      env.rp[rport].push_raw(4, 1, 0, 9);
+      env.rp[rport].fast = 1;
+      env.wp[0].add(raw_item(4, 0, 1, 9));
+      env.ld.add(raw_item(4, 0, 1, 9));
+      w = raw_item(0, 0, 1, 0);
+      w.avail = last + 2;
+      env.wp[0].add(w);
+      tick(1);
+      if (!(s_iss_valid && s_iss_ready))
         fail($sformatf(
-             "the first issue after reset got tag %0d at cycle %0d", first.tag, first.issue_cycle));
-      env.sq_store.rp[0].idle_pct = 15;
+             "reset_traffic: issue valid %0d ready %0d in the first cycle after reset",
+             s_iss_valid,
+             s_iss_ready
+             ));
+      if (!(s_rd_valid[rport] && s_rd_ready[rport] && s_wr_valid[0] && s_wr_ready[0] && s_ld_valid && s_ld_ready))
+        fail($sformatf(
+             "reset_traffic: read valid %0d ready %0d, write valid %0d ready %0d, load valid %0d ready %0d in the first cycle after reset",
+             s_rd_valid[rport],
+             s_rd_ready[rport],
+             s_wr_valid[0],
+             s_wr_ready[0],
+             s_ld_valid,
+             s_ld_ready
+             ));
+
+      // second cycle, the first in which tag 0 can be read and written
+      env.rp[rport].push_raw(0, 1, 0, 0);
+      env.rp[rport].fast = 1;
+      tick(1);
+      if (first.tag != 0 || first.issue_cycle != last + 2)
+        fail($sformatf(
+             "reset_traffic: the first issue after reset got tag %0d at cycle %0d, expected tag 0 at %0d",
+             first.tag,
+             first.issue_cycle,
+             last + 2
+             ));
+      if (!(s_rd_valid[rport] && s_rd_tag[rport*3+:3] == 3'd0 && s_wr_valid[0] && s_wr_tag[2:0] == 3'd0))
+        fail(
+            "reset_traffic: the read and the write of tag 0 were not offered in the second cycle after reset");
+      while (!env.rp[rport].idle() || !env.wp[0].idle()) tick(1);
+      first.finished = 1;
     end
     wait_idle("reset traffic");
 
@@ -962,6 +1395,8 @@ module tb #(
     for (int i = 0; i < 200; i++) push(gen_random(pick_kind(), 3));
     wait_idle("traffic after the last reset");
   endtask
+
+  `include "tests_undo.svh"
 
   // RUN
   initial begin
@@ -1000,6 +1435,7 @@ module tb #(
     case (test_name)
       "random": test_random();
       "chain_stream": test_chain_stream();
+      "buffer_drain": test_buffer_drain();
       "r1_transfer_buffer": test_r1_transfer_buffer();
       "r5_partial_return": test_r5_partial_return();
       "r6_element0": test_r6_element0();
@@ -1008,6 +1444,17 @@ module tb #(
       "reset_traffic": test_reset_traffic();
       "undo_stall": test_undo_stall();
       "waw_shared_port": test_waw_shared_port();
+      "s4_indexed_fault": test_s4_indexed_fault();
+      "fault_lmul8": test_fault_lmul8();
+      "same_group_twice": test_same_group_twice();
+      "kill_at_commit": test_kill_at_commit();
+      "widening_vstart": test_widening_vstart();
+      "log_full": test_log_full();
+      "crowded_rollback": test_crowded_rollback();
+      "tag_reuse": test_tag_reuse();
+      "rollback_reset": test_rollback_reset();
+      "random_spec": test_random_spec();
+      "kill_errors": test_kill_errors();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

@@ -2,10 +2,11 @@
 --
 -- Covered: in-order issue and commit of three tags over three slots (tags
 -- wrap, so a slot is reissued), speculative and non-speculative issue, undo
--- reservations at issue, WAW, WAR and RAW, per-bank write queues, save reads
--- in flight to the undo log, commit with late saves dropped, kill and fault
--- with restore-pending marking in one step, youngest-first drain with
--- skipped younger restores, and the reissue of a faulted tag.
+-- reservations at issue, WAW, WAR and RAW, per-bank write queues, the read
+-- path's bypass merge of queued writes, save reads in flight to the undo
+-- log, commit with late saves dropped, kill and fault with restore-pending
+-- marking in one step, youngest-first drain with skipped younger restores,
+-- and the reissue of a faulted tag.
 --
 -- Left out to stay within five minutes: cycle timing and rollback done
 -- (see pipeline.m), refused requests, the load transfer buffer, cross-lane
@@ -31,7 +32,7 @@ const
   NVALUE: 1;                            -- 1 writes only ones, 2 adds zeros
 
   -- Corrected rules. Set one to false to replay its counterexample.
-  READ_WAITS_QUEUE: true;               -- read waits for queued writes of its row
+  READ_MERGES_QUEUE: true;              -- read merges the queued writes of its row
   SKIP_NEEDS_COVER: true;               -- skip only restores an older one covers
   DRAIN_WAITS_SAVES: true;              -- drain waits for killed saves in flight
 
@@ -261,7 +262,6 @@ begin
   if slot[t].read then return false; endif;
   w := slot[t].src;
   return !row_pending(w)
-         & (READ_WAITS_QUEUE -> queue[w].count = 0)
          & forall x: tag_t do (x != t & older(x, t)) -> !writer_open(x, w) end;
 end;
 
@@ -428,11 +428,30 @@ begin
   return v = reference[w];
 end;
 
-function read_value_ok(t: tag_t; w: word_t): boolean;
+-- The bank word with the queued writes to it laid over in queue order.
+function merged(w: word_t): data_t;
 var v: data_t;
 begin
+  v := bank[w];
+  if READ_MERGES_QUEUE then
+    for q: qindex_t do
+      if q < queue[w].count then
+        for e: elem_t do
+          if queue[w].entry[q].mask[e] then v[e] := queue[w].entry[q].value; endif;
+        end;
+      endif;
+    end;
+  endif;
+  return v;
+end;
+
+function read_value_ok(t: tag_t; w: word_t): boolean;
+var v: data_t;
+var seen: data_t;
+begin
   v := expected(t, w);
-  return v = bank[w];
+  seen := merged(w);
+  return v = seen;
 end;
 
 -- ACTIONS

@@ -8,7 +8,8 @@
 -- restore-pending in one step, one restore or skip per sub-log per cycle
 -- youngest first, restores ahead of queued writes, reads and saves of a row
 -- with a restore pending held, rollback done a fixed number of cycles after
--- the kill, and the reissue of a faulted tag.
+-- the kill, the reissue of a faulted tag, and the read path's bypass merge
+-- of queued writes with the bank read a cycle after the grant.
 --
 -- Left out to stay within five minutes: two outside requests in one cycle,
 -- refused requests, the load transfer buffer, cross-lane reads, read
@@ -32,7 +33,12 @@ const
   NVALUE: 1;                            -- 1 writes only ones, 2 adds zeros
 
   -- Corrected rules. Set one to false to replay its counterexample.
-  READ_WAITS_QUEUE: true;               -- read waits for queued writes of its row
+  -- At one entry per sub-log a restore holds its bank's queue for a single
+  -- cycle, and a read finds the bank a cycle after its grant, so the read
+  -- sees the write that waited even without the merge. The merge switch
+  -- only matters once two restores hold one bank, which takes four tags and
+  -- LOGCAP 2 (message.m shows the race).
+  READ_MERGES_QUEUE: true;              -- read merges the queued writes of its row
   -- One entry per sub-log never holds a restore and a save of one bank at
   -- once, so this switch only matters with LOGCAP 2 (message.m shows it).
   DRAIN_WAITS_SAVES: true;              -- drain waits for killed saves in flight
@@ -256,7 +262,6 @@ begin
   if slot[t].next_read = NGROUP then return false; endif;
   w := word_of(slot[t].src, slot[t].next_read);
   return !word_pending(w)
-         & (READ_WAITS_QUEUE -> !word_queued(w))
          & forall x: tag_t do (x != t & older(x, t)) -> !writer_open(x, w) end;
 end;
 
@@ -316,6 +321,24 @@ begin
       v := slot[x].value;
     endif;
   end;
+  return v;
+end;
+
+-- The bank word with the enabled queued writes to it laid over in queue
+-- order, which includes the head written to the bank in the same cycle.
+function merged(w: word_t): bit_t;
+var v: bit_t;
+var b: bank_t;
+begin
+  v := bank[w];
+  b := bank_of(w);
+  if READ_MERGES_QUEUE then
+    for q: qindex_t do
+      if q < queue[b].count & queue[b].entry[q].word = w & queue[b].entry[q].enable then
+        v := queue[b].entry[q].value;
+      endif;
+    end;
+  endif;
   return v;
 end;
 
@@ -518,7 +541,8 @@ end;
 -- commit, a kill or fault, a write or a read), while the queues, saves and
 -- drain run every cycle. Every decision uses the state at the start of the
 -- cycle, and a write accepted in the cycle reaches its bank in it when the
--- queue is empty.
+-- queue is empty. A read is checked against the bank and queue at the end
+-- of its grant cycle, where the bank read and the merge find them.
 
 procedure cycle(
   issue: boolean; spec: boolean; dst: operand_t; src: operand_t; value: bit_t;
@@ -534,6 +558,9 @@ procedure cycle(
   var landing: array[bank_t] of save_t;
   var commit_tag: tag_t;
   var found: boolean;
+  var reading: boolean;
+  var read_word: word_t;
+  var read_expect: bit_t;
   begin
     -- decisions on the state at the start of the cycle
     for c: bank_t do
@@ -542,12 +569,15 @@ procedure cycle(
     end;
     for c: bank_t do landing[c] := save[c]; clear_save(c); end;
 
-    -- READ
+    -- READ GRANT
+    reading := false;
     if read_req then
       w := word_of(slot[read_tag].src, slot[read_tag].next_read);
       -- a save read in the bank this cycle takes the read slot
       if !(head[bank_of(w)] & queue[bank_of(w)].entry[0].save) then
-        assert bank[w] = expected(read_tag, w) "read returns the program-order value";
+        reading := true;
+        read_word := w;
+        read_expect := expected(read_tag, w);
         assert forall x: tag_t do
                  (slot[x].state = INFLIGHT & older(read_tag, x) & slot[x].has_dst
                   & w / NGROUP = slot[x].dst) -> !slot[x].wrote[w % NGROUP]
@@ -628,6 +658,11 @@ procedure cycle(
         assert found "save finds no free undo entry";
       endif;
     end;
+
+    -- BANK READ AND MERGE
+    if reading then
+      assert merged(read_word) = read_expect "read returns the program-order value";
+    endif;
 
     -- COMMIT
     if commit_req then

@@ -1,11 +1,12 @@
 #!/bin/sh
-# Checks the undo log models with rumur. With --counterexamples it also
-# turns each corrected rule back to the literal one and expects an error.
+# Checks the undo log and transfer buffer models with rumur. With
+# --counterexamples it also turns each design rule back and expects an error.
 set -u
 
 cd "$(dirname "$0")/../.."
 out="${BUILD:-build}/murphi"
 limit="${MURPHI_TIMEOUT:-300}"
+threads="${MURPHI_THREADS:-0}"
 mkdir -p "$out"
 
 command -v rumur >/dev/null || { echo "FAIL rumur not found"; exit 1; }
@@ -18,7 +19,7 @@ check() {
   model=$2
   expect=$3
   log="$out/$name.log"
-  if ! rumur --pack-state off "$model" -o "$out/$name.c" > "$log" 2>&1; then
+  if ! rumur --pack-state off --threads "$threads" "$model" -o "$out/$name.c" > "$log" 2>&1; then
     echo "FAIL $name (rumur, log $log)"
     return 1
   fi
@@ -29,34 +30,65 @@ check() {
   timeout "$limit" "$out/$name" >> "$log" 2>&1
   status=$?
   explored=$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$log" | tail -n 1 | sed 's/^[[:space:]]*//')
-  if [ "$expect" = clean ] && [ $status -eq 0 ] && grep -q 'No error found' "$log" \
-     && [ -n "$explored" ]; then
+  # An uncovered cover is an error without a trace, so it gives no reason.
+  reason=$(grep -A 2 'error trace for the error' "$log" | sed -n 3p \
+    | sed 's/^[[:space:]]*//;s/ [^ ]*\.m:[0-9.-]*://')
+  # A model without a start state explores nothing and reports no error.
+  case "$explored" in
+    ""|"0 states"*)
+      echo "FAIL $name (no states explored, log $log)"
+      return 1
+      ;;
+  esac
+  if [ "$expect" = clean ] && [ $status -eq 0 ] && grep -q 'No error found' "$log"; then
     echo "PASS $name ($explored)"
-  elif [ "$expect" = error ] && [ $status -eq 1 ] && grep -qE '^[[:space:]]*1 error\(s\) found' "$log"; then
-    echo "PASS $name (counterexample found, $explored)"
+  elif [ "$expect" = error ] && [ $status -eq 1 ] && grep -qE '^[[:space:]]*1 error\(s\) found' "$log" \
+       && [ -n "$reason" ]; then
+    echo "PASS $name (counterexample found: $reason, $explored)"
   else
     echo "FAIL $name (exit $status, log $log)"
     return 1
   fi
 }
 
+# variant NAME MODEL EXPECT SCRIPT checks a copy of MODEL edited by the sed
+# SCRIPT, which must change it.
+variant() {
+  name=$1
+  model=$2
+  expect=$3
+  script=$4
+  copy="$out/$name.m"
+  sed "$script" "$model" > "$copy"
+  if cmp -s "$model" "$copy"; then
+    echo "FAIL $name (setting not found)"
+    return 1
+  fi
+  check "$name" "$copy" "$expect"
+}
+
+# Transfer buffer sizes beside the default, and the rule it had before
+four='s/^  NINSTR: 3;/  NINSTR: 4;/;s/^  NPART: 2;/  NPART: 1;/;s/^  NBUF: 4;/  NBUF: 3;/'
+one_bank='s/^  NBANK: 2;/  NBANK: 1;/;s/^  NCHOICE: 9;/  NCHOICE: 3;/'
+old_rule='s/^  OLD_RULE: false;/  OLD_RULE: true;/'
+
 failed=0
 check message dv/murphi/message.m clean || failed=1
 check pipeline dv/murphi/pipeline.m clean || failed=1
+check transfer dv/murphi/transfer.m clean || failed=1
+variant transfer_one_bank dv/murphi/transfer.m clean "$one_bank" || failed=1
+variant transfer_four dv/murphi/transfer.m clean "$four" || failed=1
+variant transfer_old dv/murphi/transfer.m clean "$old_rule" || failed=1
+variant transfer_old_four dv/murphi/transfer.m clean "$four;$old_rule" || failed=1
 
 if [ "${1:-}" = --counterexamples ]; then
-  for pair in message:READ_WAITS_QUEUE message:SKIP_NEEDS_COVER message:DRAIN_WAITS_SAVES \
-              pipeline:READ_WAITS_QUEUE pipeline:FREE_KEPT_AT_FAULT; do
+  for pair in message:READ_MERGES_QUEUE message:SKIP_NEEDS_COVER message:DRAIN_WAITS_SAVES \
+              pipeline:FREE_KEPT_AT_FAULT transfer:RESERVE_OLDER transfer:GROUP_ORDER \
+              transfer:WAW_FLAG transfer:WAR_FLAG; do
     model=${pair%%:*}
     rule=${pair#*:}
-    variant="$out/${model}_$rule.m"
-    sed "s/^\\(  $rule: \\)true;/\\1false;/" "dv/murphi/$model.m" > "$variant"
-    if ! grep -q "^  $rule: false;" "$variant"; then
-      echo "FAIL ${model}_$rule (switch not found)"
-      failed=1
-      continue
-    fi
-    check "${model}_$rule" "$variant" error || failed=1
+    variant "${model}_$rule" "dv/murphi/$model.m" error "s/^\\(  $rule: \\)true;/\\1false;/" \
+      || failed=1
   done
 fi
 

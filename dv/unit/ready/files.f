@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/dvr_ready.v
+dv/unit/ready/tb_ready.sv

@@ -8,7 +8,7 @@ from pathlib import Path
 
 BUILD = Path(os.environ.get("BUILD", "build"))
 JOBS = len(os.sched_getaffinity(0))
-COMPILE_TIMEOUT = int(os.environ.get("COMPILE_TIMEOUT", "1800"))
+COMPILE_TIMEOUT = int(os.environ.get("COMPILE_TIMEOUT", "3600"))
 RUN_TIMEOUT = int(os.environ.get("RUN_TIMEOUT", "600"))
 
 VERILATOR = [
@@ -184,7 +184,9 @@ def main(patterns):
     # The largest builds start first, and the runs of a build start as soon as it is compiled.
     weight = {"wide": 0, "large": 1}
     order = sorted(compiles, key=lambda k: (not k.startswith("tb/"), weight.get(k.split("/")[-1], 2)))
+    # The top-level builds are the long pole, so they get more C++ jobs than a unit build.
     build_jobs = max(1, JOBS // max(1, len(compiles)))
+    tb_jobs = max(build_jobs, JOBS // 2)
 
     def build(key):
         entry = compiles[key]
@@ -194,7 +196,8 @@ def main(patterns):
         else:
             file_lists, extra, mdir, log = entry
             mdir.mkdir(parents=True, exist_ok=True)
-            command = verilator_command(file_lists, extra, mdir, build_jobs)
+            jobs = tb_jobs if key.startswith("tb/") else build_jobs
+            command = verilator_command(file_lists, extra, mdir, jobs)
         if log.exists():
             log.unlink()
         code, _ = execute(command, log, COMPILE_TIMEOUT)

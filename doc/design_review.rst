@@ -1,13 +1,14 @@
 Design review
 =============
 
-The plan was reviewed twice before design work by reviewers who had no part
+The plan was reviewed twice before design work, and a later change to the
+transfer buffer once before its RTL, each time by reviewers who had no part
 in it. Each finding below came with a concrete failing case. The plan and the
 specification now carry the fix, and each row names the run that covers it
 (run ids as printed by ``make test``). A row whose unit is not built yet names
 the test that is planned and says so. Severity is high for wrong data, a
-deadlock or a missed requirement, and medium for a missed target or a build
-risk.
+deadlock or a missed requirement, medium for a missed target or a build
+risk, and low otherwise.
 
 First review
 ------------
@@ -27,11 +28,14 @@ First review
        transfer buffer and wait on the reader, which waits on the first
        load's group 0, which cannot enter. Deadlock.
      - high
-     - The last free buffer entry is kept for the oldest tag with open
-       destination groups, the load port's ready depends on the offered tag,
-       a tag vector shows which tags are taken, and the buffer offers its
-       oldest tag's returns first.
-     - ``tb/r1_transfer_buffer/large/1``
+     - The load port's ready depends on the offered tag, and a tag vector
+       shows which tags are taken. A tag is taken only while the buffer has
+       more free entries than there are open instructions older than it, so
+       the oldest open instruction can always take the last entry. Returns
+       leave as their hazards clear, oldest tag first (changed after the
+       third review, below).
+     - ``tb/r1_transfer_buffer/large/1``, ``tb/buffer_drain/large/1``,
+       the transfer-buffer Murphi model (``make model``)
    * - R2
      - One lane, two banks: a slide window needs two groups of one bank in
        one cycle, which can never be granted together.
@@ -54,7 +58,8 @@ First review
      - Faults only after every group below i is closed, nothing of T after
        it, pending writes trimmed, and reissue only after the old writes
        drain.
-     - not built yet (kill and fault)
+     - ``tb/tag_reuse`` and ``tb/fault_lmul8``, listed as known failures
+       until kills and faults are taken
    * - R5
      - Two partial returns of one group sit in the buffer and the closing
        part leaves first, so a reader misses the first part.
@@ -73,14 +78,17 @@ First review
      - BANKS 16 with UNDO_DEPTH 8 gives half an entry per sub-log.
      - high
      - NSUB = min(BANKS, UNDO_DEPTH) sub-logs, banks sharing one take turns.
-     - not built yet (undo log)
+     - ``unit/undo/undo_narrow`` (BANKS 16, UNDO_DEPTH 8); the undo log is
+       not yet connected at the top level
    * - R8
      - Head-and-tail sub-logs strand committed entries, and eight writers
        crowded in one bank need eight restores against a target of seven.
      - medium
      - Free-bitmap sub-logs, restore-pending marking in one step, rollback
        done early with reads of pending rows held, drain youngest first.
-     - not built yet (undo log)
+     - ``unit/undo/large`` measures rollback done (two cycles) and the drain
+       with eight restores in one sub-log; ``tb/crowded_rollback`` is listed
+       as a known failure until the undo log is connected
    * - R9
      - A 16-lane, VLEN 8,192, four-bank point builds 64 x 64 banks from
        262,144 flops.
@@ -107,7 +115,7 @@ Second review
      - high
      - A fault is accepted only for the oldest uncommitted tag; any other is
        ERR_KILL.
-     - specified; not built yet (kill and fault)
+     - ``tb/kill_errors``, listed as a known failure until kills are taken
    * - S2
      - Two units share a write port. A younger write to v8 waits on WAW
        behind an older write to v8 that can only come through the same port,
@@ -122,14 +130,21 @@ Second review
      - high
      - A fault clears the save requests of T's kept writes and releases its
        reservations, and T is reissued only when none of its entries is live.
-     - specified; not built yet (undo log)
+     - ``unit/undo/small`` (a fault frees the tag's reservations and lower
+       groups); ``tb/tag_reuse`` is listed as a known failure until the undo
+       log is connected
    * - S4
      - A non-speculative indexed load overwrites its own index register
        before a fault, and the restart reads wrong indices.
      - high
-     - A non-speculative instruction saves nothing, so its load unit must not
-       write elements at or above an element that may still fault.
-     - specified as a requester rule; the testbench's load unit keeps it
+     - Every instruction that can fault or be killed is issued speculative,
+       so its first writes are saved and a fault restores the elements at
+       and above i. A kill or fault of a non-speculative tag is ERR_KILL.
+       Only an instruction refused with ERR_UNDO is resent without the flag,
+       and only then does its load unit hold back writes at or above an
+       element that may still fault.
+     - specified; test ``tb/s4_indexed_fault`` is listed as a known failure
+       until the undo log is built
    * - S5
      - vmv.x.s with vl = 0 is complete at issue, retires before its read and
        loses WAR protection of v8.
@@ -143,4 +158,61 @@ Second review
      - medium
      - Only the oldest saved value of a word is written back, and the drain
        time is measured to the last restore write.
-     - specified; not built yet (undo log)
+     - ``unit/undo/small`` (one word saved by several killed tags under a
+       fault byte mask); ``tb/crowded_rollback`` is listed as a known
+       failure until the undo log is connected
+
+Third review
+------------
+
+The transfer buffer was changed so that a return held by a hazard no longer
+holds back the others, and the load port keeps one entry per older open
+instruction. The change was reviewed before its RTL by a reviewer who had no
+part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - A return of tag 5 has its hazard flag set in cycle c - 1. Tag 4 is
+       killed in cycle c, and the stale flag lets the return enter its bank
+       queue in that cycle, after the rollback has taken its view of the
+       queues. The killed load's data reaches v8 and its save is never
+       restored. A return taken at the kill handshake is stored with a clear
+       flag the same way.
+     - high
+     - No buffer entry leaves in a cycle that takes a kill or a fault, or
+       while a rollback runs, and a return of a killed tag offered in the
+       kill cycle is never stored. Every dropped or trimmed entry clears its
+       flag.
+     - specified; built and tested with the undo log, which takes kills
+   * - T2
+     - With readiness taken from flops only, the load port would still show
+       free entries in the first cycle of a reset and take a return that the
+       reset then loses.
+     - high
+     - ``m_ld_tag_ready`` is gated by ``rst_n``.
+     - ``tb/reset_traffic/small/1``
+   * - T3
+     - Open instructions that never use the load port still keep an entry
+       each, so a load behind seven open compute instructions gets one
+       return in three cycles.
+     - low
+     - Not taken. The issue descriptor carries no flag for a load
+       destination. In the chained stream the load port refuses a return
+       in 533 of 20,000 cycles, so the loss is small.
+     - ``tb/chain_stream/large/1`` measures the stream
+   * - T4
+     - In the first cycle after reset every tag would show ready, and a
+       return of a tag not in flight could be stored and leave later as a
+       write of the next instance.
+     - low
+     - A tag's bit needs the tag in flight, and a return of a tag not in
+       flight is refused with ERR_NOTAG.
+     - ``tb/errors/small/1``

@@ -58,13 +58,23 @@ Unit tests
      - all five
    * - dvr_wrbuf
      - bank picks, queue order, bypass overlay, transfer buffer arrival order
-       and candidate, tag_busy, reset
+       within a (tag, group), oldest-tag nominee per bank, a blocked return
+       never holding a clear one, several leaves in one cycle, tag_busy,
+       reset
      - all five
    * - dvr_chain
      - every issue error, body ranges, byte enables, RAW, WAR and WAW
-       ordering, protocol errors, commit, retire and reset, against an SV
+       ordering, RAW readiness flops, transfer-buffer flags and load tag
+       readiness, protocol errors, commit, retire and reset, against an SV
        model of the specification
      - all five
+   * - dvr_undo
+     - saves, reservations, commit release, kill and fault rollback with the
+       fault byte mask, youngest-first drain with the oldest value left in
+       the bank, one entry per (tag, group), rollback done and drain cycles,
+       reset in mid-rollback and mid-drain, against behavioural banks and
+       scoreboard. The unit is not yet connected at the top level.
+     - large, small, lane1, elen32, and BANKS 16 with UNDO_DEPTH 8
    * - dvr_top
      - bring-up: writes, chained reads, partial load returns, reset with a
        read in flight, first cycle after reset
@@ -87,7 +97,13 @@ test                  purpose
 random                chained random mix of every unit at all five
                       configurations, with conflict rate and chaining figures
 chain_stream          vle32, vfmacc.vv, vse32 at LMUL 8 and SEW 32, with the
-                      FMA read-port grant rate over 20,000 cycles
+                      FMA read-port grant rate over 20,000 cycles after
+                      warm-up, the reasons for every cycle not granted and
+                      the load-port refusals; fails below 90% at the large
+                      build
+buffer_drain          a younger load's returns wait on WAR and fill the
+                      transfer buffer as far as the tag readiness rule
+                      allows, and an older load's returns still drain
 r1_transfer_buffer    design review R1: younger load returns fill the
                       transfer buffer while the oldest load's group is out
 r5_partial_return     design review R5: a group returned in two parts
@@ -96,11 +112,37 @@ stride_conflict       register strides 1, 2, 4 and 8 read on every port
 waw_shared_port       design review S2: a younger write waits on WAW behind
                       an older write through the same port
 errors                every issue error and protocol error built so far
-reset_traffic         reset in mid-traffic, and an issue and a read in the
-                      first cycles after reset
-undo_stall            issue held while the undo log lacks entries (known to
-                      fail until the undo log is built)
+reset_traffic         reset with reads, writes and load returns in flight,
+                      then an issue, a read, a write and a load return in
+                      the first cycle after reset
+undo_stall            issue held while the undo log lacks entries
+s4_indexed_fault      design review S4: an indexed load overwriting its own
+                      index register faults and restarts from vstart
+fault_lmul8           a fault in an LMUL 8 load while two younger chained
+                      instructions, one writing the other's v0 mask, have
+                      partly written their destinations
+same_group_twice      one speculative instruction writes a group twice and
+                      is killed; the oldest saved value is restored
+kill_at_commit        a kill in the cycle the oldest tag commits, of a
+                      younger tag and of that tag
+widening_vstart       a widening destination overlapping its source,
+                      restarted from a nonzero vstart after a fault
+log_full              speculative writers fill the undo log, and a
+                      destination that can never fit gets ERR_UNDO
+crowded_rollback      design review R8: eight single-group writers in one
+                      bank, then a kill, with rollback and drain figures
+tag_reuse             design review R3 and R4: tag reuse right after a kill
+                      and right after a retire
+rollback_reset        reset in mid-rollback and mid-drain, with an access in
+                      the first cycle after
+random_spec           random speculative traffic with kills and faults
+kill_errors           kills and faults of non-speculative, committed and
+                      unknown tags
 ====================  ======================================================
+
+The tests from undo_stall on need kills, faults or the undo log, which are not
+yet connected at the top level. They run in ``make test`` and are listed as
+known failures in ``dv/known_issues.txt``.
 
 Checkers
 --------
@@ -113,11 +155,16 @@ dvr_top_chk        requests held until ready (environment), quiet during
                    lanes take the same decisions
 dvr_chain_chk      tags in order, head and window, retire only when
                    committed, closed bits never clear, grant and accept only
-                   for eligible requests, oldest open load progresses
+                   for eligible requests, oldest open load progresses, load
+                   tag readiness rule, buffer flags one cycle behind and a
+                   return leaves only with its flag set
 dvr_rdarb_chk      one grant per bank, priority order, 2 x NR bound,
                    response latency
 dvr_wrbuf_chk      queue bounds, one accept per bank, arrival order within a
-                   (tag, group), candidate of the oldest tag, tag_busy
+                   (tag, group), the oldest-tag nominee of each bank, a flag
+                   only on an entry held or pushed the cycle before, a clear
+                   return never held while its bank queue has room, the
+                   oldest tag's bounded wait, tag_busy
 dvr_chaining_chk   RAW eligibility recomputed from the slot state, so a read
                    is eligible in the cycle after its producer's closing
                    write is accepted, and an eligible read that is not
@@ -125,16 +172,22 @@ dvr_chaining_chk   RAW eligibility recomputed from the slot state, so a read
                    request
 dvr_lane_chk       bank rows in range, grants and accepts only on request
 dvr_ram_chk        no unknown address or enable, addresses in range
+dvr_undo_chk       free bitmap and counts agree, one entry per (tag, group),
+                   no save lost, drain youngest first in each sub-log,
+                   rollback done within its bound (bound in the unit test)
 =================  =========================================================
 
 Other checks
 ------------
 
-- ``make mutants`` runs the committed table of 30 one-line RTL faults, drawn
-  across the units with ``shuf``, each against its test. Two rows are waived
-  as equivalent, with the reason in the table.
+- ``make mutants`` runs the committed table of one-line RTL faults, drawn
+  across the units with ``shuf``, each against its test. The first draw gave
+  30 rows. One left when its line was removed from the transfer buffer, and
+  a later draw added five on the new units and the changed buffer. Two rows
+  are waived as equivalent, with the reason in the table.
 - ``make model`` runs the Murphi models of the speculation and rollback rules
-  (``dv/murphi/``). Each model says at its top what it leaves out.
+  and of the transfer buffer (``dv/murphi/``). Each model says at its top
+  what it leaves out. ``MURPHI_THREADS`` sets the checker's threads.
 - ``make formal`` runs six SymbiYosys tasks at one lane, two banks and four
   registers (``dv/formal/``). Read order and the 2 x NR progress bound are
   proved. Hazard ordering, write queue order, transfer buffer order and
@@ -142,3 +195,34 @@ Other checks
   run in simulation from ``dv/checkers/dvr_formal_props.sv``. The proofs are
   not yet in CI.
 - Line and branch coverage is not yet part of the flow.
+
+Model findings
+--------------
+
+The Murphi models were rerun after the transfer buffer changed. All runs
+pass. The pipeline model explores 2.4 million states, in about 260 s on a
+quiet machine and 394 s with the machine loaded, so it can pass the five
+minute limit under load.
+
+- The race of a read with a queued write during a restore drain, found by an
+  earlier model without the read bypass, is gone once reads merge every
+  accepted write that has not reached the bank. A read of a row with a
+  restore pending waits, so no restore is ever to the row being read. At four
+  tags and two entries per sub-log without the merge, the race returns in ten
+  steps, so the merge is required.
+- The transfer-buffer model (two or three loads and a reader, three or four
+  entries, one or two banks) finds no deadlock, keeps arrival order within a
+  (tag, group) and WAW order, and loses or repeats no return under the rule
+  that keeps one entry per older open instruction. With no reservation at
+  all it deadlocks. The earlier rule, one entry kept for the oldest open tag
+  only, is deadlock-free but lets a younger load starve a middle one until
+  the oldest has closed every group.
+- Decisions the models had to make, now in the design: an instruction is open
+  until its closing return leaves the buffer, every open instruction counts
+  for ``m_ld_tag_ready`` because the block cannot tell which will use the
+  load port, free entries are counted at the start of the cycle, and a save
+  read wins its bank over a port read. The last can delay a port read past
+  2 x NR cycles, so it must be revisited when saves are connected.
+- The transfer-buffer model leaves out kills, the write ports (a bank taken
+  by a write port appears only as a lost cycle) and the write queues.
+

@@ -50,12 +50,19 @@ Built and tested:
   three-stage read path with a byte merge of queued writes, and data three
   cycles after grant.
 - Per-bank write queues, byte enables under mask, tail and vstart (agnostic
-  treated as undisturbed), and a load transfer buffer of eight groups with a
-  per-tag ready vector and an entry kept for the oldest open load.
+  treated as undisturbed), and a load transfer buffer of eight groups whose
+  returns leave as their hazards clear, one per bank per cycle, with a
+  per-tag ready vector that keeps one entry for each older open instruction.
+- RAW readiness of every read operand computed a cycle ahead into flops.
 - In-order commit, retire when committed and complete, and every protocol
   error reported with its code.
 
-Not built yet (see known issues): the undo log with kill and fault rollback,
+Built and tested as a unit, not yet connected at the top level: the undo log
+(`dvr_undo`), with sub-logs on free bitmaps, reservations, saves, commit
+release, kill and fault rollback marked in one step, and a youngest-first
+restore drain.
+
+Not built yet (see known issues): kill and fault handling at the top level,
 and the cross-lane port. Their ports are present and held idle.
 
 ## Builds
@@ -83,7 +90,8 @@ it. The targets are:
 | `make test` | the model self-test, every unit test and every top-level test in `dv/tb/tests.txt`, and the ISA simulator comparison |
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the committed mutant table, each mutant against its test |
-| `make model` | the Murphi models of the rollback rules (outside CI) |
+| `make model` | the Murphi models of the rollback rules and the transfer buffer (outside CI) |
+| `make synth` | synthesis of the large build at the ASAP7 slow corner with `syn/dvr_top.sdc` (outside CI) |
 | `make formal` | the SymbiYosys proofs at one lane, two banks and four registers (outside CI for now) |
 
 The tool-specific commands and versions are in `tools/README.rst`.
@@ -95,21 +103,64 @@ All figures come from `make test` at seed 1 (the first seed of each run in
 
 | figure | target | large | small | run |
 | --- | --- | --- | --- | --- |
-| bank-conflict stalls of read requests, random mix | at most 15% | 7.9% | 9.7% | `tb/random/<build>/1` |
-| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32 | at least 90% | 59.9% (missed) | 60.3% | `tb/chain_stream/<build>/1` |
+| bank-conflict stalls of read requests, random mix | at most 15% | 7.7% | 10.1% | `tb/random/<build>/1` |
+| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32, 20,000 cycles after warm-up | at least 90% (large) | 86.1% (missed) | 60.3% | `tb/chain_stream/<build>/1` |
 | eligible read granted within 2 x NR cycles | always | asserted | asserted | every top-level run (bound checkers) |
 | dependent read granted within one cycle of its producer's write being accepted, unless an older request holds the bank | always | asserted | asserted | every top-level run (`dvr_chaining_chk`) |
-| dependent reads granted in their first eligible cycle, random mix | | 81% | 83% | `tb/random/<build>/1` |
-| rollback within live entries / BANKS + 6 cycles | always | not built | not built | |
+| dependent reads granted in their first eligible cycle, random mix | | 79% | 83% | `tb/random/<build>/1` |
+| rollback within live entries / BANKS + 6 cycles | always | 2 cycles, unit only | 2 cycles, unit only | `unit/undo/<build>` |
 
 The conflict rate is the sum of the conflict pulses over the sum of grant and
-conflict pulses. At the edge points the random mix gives 18.7% (one lane, two
-banks), 18.3% (16 lanes, four banks, eight read ports) and 5.9% (ELEN 32,
+conflict pulses. At the edge points the random mix gives 20.0% (one lane, two
+banks), 21.9% (16 lanes, four banks, eight read ports) and 5.8% (ELEN 32,
 three read ports). Register strides of 1, 2 and 4 read on all eight ports of
 the large build give no conflict, and a stride of 8 gives 15.8%
 (`tb/stride_conflict/large/1`).
 
-Synthesis and timing of the top level have not been run yet.
+At the large build the chained stream loses its ungranted FMA requesting
+cycles to RAW on the loaded operands (3,167 cycles), RAW on the accumulator
+(1,896) and bank conflicts (2,975), and the load port refuses a return in 533
+cycles (`tb/chain_stream/large/1`, which prints the breakdown). Before the
+transfer buffer let returns leave past blocked ones, the figure was 59.9%,
+and the returns of the next load found no free entry behind a younger load's
+returns held by WAR.
+
+### Synthesis and timing
+
+`make synth` synthesizes the large build at the ASAP7 slow corner against
+`syn/dvr_top.sdc` (2,604 ps, 384 MHz, 40% of the period for inputs and for
+outputs), with the units kept as hierarchy so that each path can be traced
+to its units; `make synth SYNTH_KEEP=` builds it flat. The design misses the
+clock by far.
+
+| figure | before the read readiness flops (flat) | before (kept) | now (kept) |
+| --- | --- | --- | --- |
+| worst slack | -762 ps | -1,863 ps | -1,539 ps |
+| failing endpoints | 23,021 | 27,545 | 29,188 |
+| cells | 864,576 | 880,277 | 958,932 |
+| registers | | | 177,343 |
+| area | 124,350 um2 | 125,314 um2 | 134,279 um2 |
+| layout estimate of the miss | 742 ps | 761 ps | 836 ps |
+
+The kept build reports the nets from the scoreboard into the lanes without
+buffers, which adds about 1.1 ns, so the flat figure is the closer one. The
+worst path of each kind in the current design (kept build):
+
+| path | slack | through |
+| --- | --- | --- |
+| read request to `s_rd_ready` | -1,489 ps | operand select and error checks in dvr_chain, bank arbitration in dvr_rdarb |
+| write request to `s_wr_ready` | -1,473 ps | destination select, bank map, queue room and bank pick in dvr_wrbuf |
+| load return to `s_ld_ready` | -812 ps | tag readiness and error checks in dvr_chain |
+| write request into a bank queue | -826 ps | as the write ready path, into the queue flops |
+| scoreboard head to the transfer buffer | -641 ps | tag order and free count |
+| banks | +1,001 ps | |
+
+Both request-to-ready paths must fit in 470 ps (the period less both 40%
+budgets and the clock uncertainty). Moving the RAW check of reads into flops
+took about 100 ps off the read path, which still holds the operand select,
+the error compares and the whole bank arbitration. The write path still holds
+the bank map of the offered group and the bank pick. These paths are listed
+as known issues.
 
 ## Verification
 
@@ -145,17 +196,39 @@ The design review findings and the tests that cover them are in
 Each line is a missing feature, a missed target or a test listed in
 `dv/known_issues.txt`.
 
-- The undo log is not built. Kill and fault requests are never taken
-  (`s_kill_ready` stays low), rollback done never pulses, nothing is saved,
-  and ERR_UNDO and the issue stall on a full log are not implemented.
-  `tb/undo_stall/*` fails for this reason and is listed.
+- The undo log is built and unit-tested (`unit/undo/*`) but not connected.
+  Kill and fault requests are never taken (`s_kill_ready` stays low),
+  rollback done never pulses, nothing is saved, and ERR_UNDO and the issue
+  stall on a full log are not implemented at the top level. The top-level
+  tests that need them (`undo_stall`, `s4_indexed_fault`, `fault_lmul8`,
+  `same_group_twice`, `kill_at_commit`, `widening_vstart`, `log_full`,
+  `crowded_rollback`, `tag_reuse`, `rollback_reset`, `random_spec`,
+  `kill_errors`) fail for this reason and are listed.
+- `tb/log_full/*` will still fail once the undo log is connected, because no
+  destination at the small or ELEN 32 build needs more entries than a
+  sub-log holds, so its ERR_UNDO case cannot occur there.
+- When the undo log is connected, a transfer-buffer entry must not leave in
+  the cycle a kill or fault is taken or while a rollback runs, since its
+  hazard flag is a cycle old (design review T1). Save reads must also be
+  fitted into the read arbiter, which decides bank reads a cycle before the
+  bank write, without breaking the 2 x NR bound.
 - The cross-lane port is not built. `s_xl_ready` stays low and no response
   is returned.
-- The chained-stream target is missed: the FMA read ports are granted in
-  59.9% of the cycles they request at the large build, against at least 90%.
-- The rollback target is not measured, since the undo log is not built.
-- Synthesis (`make synth`), place and route, and line and branch coverage are
-  not part of the flow yet. The formal proofs run by `make formal` but not in
+- The chained-stream target is missed after two changes to the transfer
+  buffer: the FMA read ports are granted in 86.1% of the cycles they request
+  at the large build, against at least 90%. `tb/chain_stream/large/1` fails
+  for this reason and is listed.
+- The rollback target is measured only in the undo log's unit test, since
+  the log is not connected at the top level.
+- Place and route and line and branch coverage are not part of the flow
+  yet.
+- The large build misses 384 MHz by about 0.8 ns at the slow corner
+  (`make synth`, see above). The read and write request-to-ready paths need
+  the bank arbitration and the write bank map moved off the port path, for
+  example the write-port skid register the architecture allows; the load
+  ready, queue write and transfer-buffer paths fail too.
+- The Murphi pipeline model took 394 s with the machine loaded, past the five
+  minute limit (about 260 s on a quiet machine), and has not been cut down. The formal proofs run by `make formal` but not in
   CI, and four of the six are bounded at depth 10 (see below).
 - The ISA simulator comparison runs at VLEN 256 and 128 only.
 - Every simulation so far ran in Verilator. The testbench and the concurrent

@@ -153,6 +153,139 @@ inputs of the bank pick are only the write-port requests and their ranks.
 Each bank queue holds four entries. Its head writes the bank every cycle it is
 not empty.
 
+Speculation
+-----------
+
+The scoreboard decides every speculative event once and sends it to all
+lanes from flops, so the lanes act on it one cycle after the handshake and
+no lane logic sits behind a top-level input. Each lane keeps its own undo log
+(``dvr_undo``), and all logs hold the same entries. The top takes lane 0's
+status outputs, and a bound checker asserts that every lane agrees.
+
+Saves
+~~~~~
+
+``dvr_chain`` keeps a touched bitmap per slot over the destination's groups.
+A write needs a save when its tag is speculative and uncommitted, the group's
+touched bit is clear and a byte is enabled in some lane. The flag
+(``wr_save``) and the destination group (``wr_group``) travel with the write
+into its bank queue, and the touched bit is set when the write is accepted.
+A load return gets its flag (``ld_save``) when it is pushed into the transfer
+buffer, which is safe because returns of one (tag, group) leave in arrival
+order. The flags are computed from the request fields in parallel with the
+acceptance, so they add nothing to the accept path.
+
+In the lane a queue head with its save flag set asks for a save in the cycle
+it reaches the head:
+
+1. Cycle s - 1. The save competes in ``dvr_rdarb`` for its bank's read slot
+   as one more requester with the age rank of its tag. It is never urgent and
+   it loses every tie, so an urgent port request always beats it and the
+   2 x NR bound of the read ports holds. ``dvr_undo`` grants one save per
+   sub-log among the saves that won their bank.
+2. Cycle s. The bank reads the head's row and the head writes it. The read
+   returns the old word, because a read of the row being written returns the
+   old data.
+3. Cycle s + 1. The old word leaves the bank's output flop and lands in the
+   undo log.
+
+A head whose save is not granted waits, and the queue behind it waits. Commit
+clears the save flags of its tag's queue and buffer entries, and the undo log
+drops a save whose tag has committed.
+
+Reservations
+~~~~~~~~~~~~
+
+``s_iss_ready`` must not wait for the full reservation count, which is a
+population count over the destination's body. It compares the smallest room
+of lane 0's sub-logs (``reserve_room``, from flops) against a constant table
+``RES_BOUND[EMUL]``: the largest count one sub-log can need for a whole
+destination register group of that EMUL at any base register, capped at
+SUB_DEPTH. The exact counts per sub-log (``reserve_need``) are computed from
+the bank map in the issue cycle and only go into the reservation flops of the
+logs and the ERR_UNDO check, which both end in flops. ERR_UNDO is raised when
+one exact count exceeds SUB_DEPTH. The cap keeps such an instruction from
+waiting forever, since it is taken once every sub-log is empty enough.
+
+Kill and fault
+~~~~~~~~~~~~~~
+
+A kill handshake in cycle k is recorded in flops. In cycle k the scoreboard
+frees the slots of T and every younger tag in flight, sets the expected tag to
+T and latches T, the fault flag and vstart for ``m_rb_*``. In cycle k + 1 it
+drives to every lane:
+
+- ``kill_valid``, ``kill_tag``, ``kill_fault`` and ``kill_set`` (T and every
+  younger tag that was in flight).
+- For a fault, ``kill_group``, the destination group that holds byte
+  o = i x EEW / 8 (i / 8 for EEW 1), and ``kill_be``, the lane's slice of the
+  bytes of that group from o up.
+
+In k + 1 the lanes drop every queue and buffer entry of a tag in
+``kill_set`` and block the bank write of such a head. For the faulting tag
+they drop entries of groups above ``kill_group``, clear the ``kill_be`` bytes
+of entries of ``kill_group``, and clear the save flags of all its entries.
+The undo log marks its entries restore-pending in the same cycle and raises
+``rb_done`` RB_LATENCY cycles later.
+
+While the kill is recorded and while lane 0's ``rb_busy`` is high, no write
+port is accepted and no buffer entry leaves (design review finding T1).
+``s_kill_ready`` and ``s_iss_ready`` stay low until ``drain_busy`` falls as
+well. Writes of older instructions go on during the drain, behind the
+restores of their bank. The issuer
+continues with T only when ``tag_held[T]`` and ``tag_busy[T]`` are low.
+Because issue waits for the drain, no instruction issued after a kill touches
+a row with a restore pending. Older instructions never do either: WAW and WAR
+let a killed tag write a group only after every older writer has closed it
+and every older reader has read it. The logs' per-bank pending-row lookup is
+therefore only used by their own save path.
+
+Commit takes the same route. A commit in cycle c reaches the lanes as
+``cmt_valid`` and ``cmt_tag`` in c + 1, in order with any kill. A commit that
+names the tag killed in the same cycle is ERR_COMMIT and is not sent.
+
+Lane signals
+~~~~~~~~~~~~
+
+These ports are added to ``dvr_lane``. The scoreboard outputs of the same
+names go to every lane, except ``kill_be``, which is DBYTES wide at the
+scoreboard and 8 bits at a lane.
+
+==============  ====  ======================  ====================================
+port            dir   width                   meaning
+==============  ====  ======================  ====================================
+wr_save         in    NW                      the write needs a save
+wr_group        in    NW x GRP_W              destination group J of the write
+ld_save         in    1                       the pushed return needs a save
+cmt_valid       in    1                       commit, one cycle after the
+                                              handshake
+cmt_tag         in    3
+kill_valid      in    1                       rollback, one cycle after the
+                                              handshake
+kill_tag        in    3                       T
+kill_fault      in    1                       the rollback is a fault
+kill_set        in    8                       T and every younger tag in flight
+kill_group      in    GRP_W                   fault group of T's destination
+kill_be         in    8                       lane's restored bytes of it
+reserve_ask     in    1                       speculative issue with a
+                                              destination offered
+reserve_take    in    1                       its handshake
+reserve_tag     in    3
+reserve_need    in    NSUB x UNDO_CNT_W       exact body groups per sub-log
+reserve_room    out   NSUB x UNDO_CNT_W       free entries per sub-log, from flops
+rb_busy         out   1                       rollback running
+rb_done         out   1                       rollback done, one-cycle pulse
+drain_busy      out   1                       restores pending or a rolled-back
+                                              save on its way
+tag_held        out   8                       the tag has an undo entry or a save
+                                              on its way
+perf_drain      out   1                       a restore is written
+==============  ====  ======================  ====================================
+
+``tag_busy`` also covers a save of the tag between its grant and its landing,
+so a tag is never issued again while a save of its old instance can still
+land.
+
 Unit ports
 ----------
 

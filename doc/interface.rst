@@ -166,10 +166,14 @@ s_iss_vd_elem0         in        1          destination is element 0 only
 
 ``s_iss_ready`` is high when the slot of the expected tag is free, no
 rollback or restore drain is running and the block is out of reset, and, for
-a speculative request with a destination, every undo sub-log has the entries
-that the destination reserves there. It depends on the request only through
-that reservation. An issue handshake always
-consumes the expected tag, including an issue that is refused with an error.
+a speculative request with a destination, every undo sub-log has at least
+RES_BOUND(EMUL) free entries. RES_BOUND(EMUL) is the largest number of groups
+that a whole destination register group of that EMUL maps to one sub-log, over
+every base register, capped at the sub-log depth. The ready depends on the
+request only through the speculative flag, the destination and its EMUL. The
+reservation taken at the handshake is the exact count of the destination's
+body groups per sub-log. An issue handshake always consumes the expected tag,
+including an issue that is refused with an error.
 
 Commit, kill and rollback
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -481,6 +485,9 @@ drain ends.
   hold back writes at or above an element that may still fault.
 - A commit and a kill of the same tag in one cycle is ERR_COMMIT, and the
   kill proceeds.
+- From the cycle after the kill handshake until rollback done, no write and
+  no load return is accepted, and returns already in the transfer buffer
+  wait.
 - Rollback done comes within (live undo entries of the lane / BANKS) + 6
   cycles of the kill handshake.
 

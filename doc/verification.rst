@@ -187,7 +187,10 @@ Other checks
   are waived as equivalent, with the reason in the table.
 - ``make model`` runs the Murphi models of the speculation and rollback rules
   and of the transfer buffer (``dv/murphi/``). Each model says at its top
-  what it leaves out. ``MURPHI_THREADS`` sets the checker's threads.
+  what it leaves out. The pipeline model runs in two parts, three tags with
+  one undo entry per sub-log and two tags with two, and a third run shows
+  that its read checks reach a row that a drain has restored.
+  ``MURPHI_THREADS`` sets the checker's threads.
 - ``make formal`` runs six SymbiYosys tasks at one lane, two banks and four
   registers (``dv/formal/``). Read order and the 2 x NR progress bound are
   proved. Hazard ordering, write queue order, transfer buffer order and
@@ -199,17 +202,72 @@ Other checks
 Model findings
 --------------
 
-The Murphi models were rerun after the transfer buffer changed. All runs
-pass. The pipeline model explores 2.4 million states, in about 260 s on a
-quiet machine and 394 s with the machine loaded, so it can pass the five
-minute limit under load.
+The pipeline model now follows the connected undo log. A save asks for its
+bank's read slot a cycle before the head writes, loses to an older port
+read, and lands a cycle after the write. Commit and kill reach the queues
+and logs a cycle after their handshakes, no write is accepted from the kill
+to rollback done, and issue and the next kill wait for the drain. Reads are
+no longer held by a pending restore. Every read asserts instead that its
+row has no restore pending and no rolled-back save on its way.
 
+The model with every request at three tags had not finished after 312 s
+(2.8 million states, no error, 470,000 still queued), so it was cut into
+two parts. The figures below come from ``run.sh --counterexamples`` with two
+threads, while the machine ran at a load average of 10 to 14 on 8 cores.
+The whole script, every model and counterexample included, took 7 minutes.
+
+=======================================  ===========  ======
+run                                      states       time
+=======================================  ===========  ======
+pipeline (three tags, one entry)         595,596      59 s
+pipeline_two (two tags, two entries)     460,544      45 s
+=======================================  ===========  ======
+
+- No counterexample was found against the agreed contract. Both parts
+  pass, and so does every read check.
+- The witness run reaches a read of a restored row right after issue
+  resumes. A writer and a reader of v0 are issued, the writer's group 0
+  write is granted its save in cycle 2 and the writer is killed in cycle 3.
+  The restore is written in cycle 7, the first cycle after rollback done,
+  and the reader, issued again in cycle 8, reads the row in cycle 9.
+- With the reader allowed to issue during the rollback
+  (``ISSUE_WAITS_ROLLBACK`` off) the pending-row check fails. The writer of
+  v0 is issued in cycle 0, its group 0 write is granted its save in cycle 1
+  and it is killed in cycle 2. In cycle 3 the save lands restore-pending
+  and a reader of v0 is issued, and in cycle 4 it reads the row, whose
+  restore comes only in cycle 6.
+- At these sizes the drain ends in its first cycle, or in its second when
+  two restores share a sub-log and no older instruction is left. A reader
+  that waits for rollback done but not for the drain therefore never meets
+  a pending row (two tags and two entries, 462,592 states). One run of the
+  three-tag part with two entries per sub-log passes as well (1,589,376
+  states, 199 s), also without the drain wait (1,598,598 states), because
+  the reservations leave no room for two restores in one sub-log beside an
+  older writer. Only the argument in the design notes, section "Kill and
+  fault", covers the drain wait for deeper sub-logs.
+- Accepting writes of older instructions between the kill and rollback done
+  breaks nothing in the model (two tags and two entries, 486,464 states).
+  That rule guards the transfer buffer's flopped hazard flags (design review
+  finding T1), which the model leaves out, so it has no switch here.
+- A tag that retires while its save is on its way breaks nothing either
+  (two tags and one entry, 273,728 states). The lanes drop a committed tag's
+  save in the cycle they take the commit, before the tag can retire. The
+  rule is kept in the model.
 - The race of a read with a queued write during a restore drain, found by an
   earlier model without the read bypass, is gone once reads merge every
-  accepted write that has not reached the bank. A read of a row with a
-  restore pending waits, so no restore is ever to the row being read. At four
-  tags and two entries per sub-log without the merge, the race returns in ten
-  steps, so the merge is required.
+  accepted write that has not reached the bank. Neither part can show it
+  without the merge, since a reader waits for the older writer's save to
+  win the read slot. At four tags and two entries per sub-log without the
+  merge, the race returns in ten steps, so the merge is required.
+- The drain's wait for rolled-back saves finds nothing in the pipeline
+  model, because the last such save lands before rollback done and the
+  drain starts after it. The message model still shows the race.
+- A save now loses to an older port read and to an urgent one, which keeps
+  the 2 x NR bound that an earlier model decision put at risk. The model
+  has no urgent reads and does not check the bound.
+- The runs above with a rule turned off were made once, by hand. Only
+  ``ISSUE_WAITS_ROLLBACK`` and ``FREE_KEPT_AT_FAULT`` are replayed by
+  ``run.sh --counterexamples``.
 - The transfer-buffer model (two or three loads and a reader, three or four
   entries, one or two banks) finds no deadlock, keeps arrival order within a
   (tag, group) and WAW order, and loses or repeats no return under the rule
@@ -220,9 +278,7 @@ minute limit under load.
 - Decisions the models had to make, now in the design: an instruction is open
   until its closing return leaves the buffer, every open instruction counts
   for ``m_ld_tag_ready`` because the block cannot tell which will use the
-  load port, free entries are counted at the start of the cycle, and a save
-  read wins its bank over a port read. The last can delay a port read past
-  2 x NR cycles, so it must be revisited when saves are connected.
+  load port, and free entries are counted at the start of the cycle.
 - The transfer-buffer model leaves out kills, the write ports (a bank taken
   by a write port appears only as a lost cycle) and the write queues.
 

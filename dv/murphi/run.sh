@@ -72,9 +72,16 @@ four='s/^  NINSTR: 3;/  NINSTR: 4;/;s/^  NPART: 2;/  NPART: 1;/;s/^  NBUF: 4;/  
 one_bank='s/^  NBANK: 2;/  NBANK: 1;/;s/^  NCHOICE: 9;/  NCHOICE: 3;/'
 old_rule='s/^  OLD_RULE: false;/  OLD_RULE: true;/'
 
+# Second pipeline part (two tags, two entries per sub-log, every request),
+# and a witness that the read checks reach a row the drain has restored
+witness='s/^  RESTORED_READ_WITNESS: false;/  RESTORED_READ_WITNESS: true;/'
+two_tags='s/^  NTAG: 3;/  NTAG: 2;/;s/^  LOGCAP: 1;/  LOGCAP: 2;/;s/^  NONSPEC: false;/  NONSPEC: true;/;s/^  DISABLED_WRITES: false;/  DISABLED_WRITES: true;/'
+
 failed=0
 check message dv/murphi/message.m clean || failed=1
 check pipeline dv/murphi/pipeline.m clean || failed=1
+variant pipeline_two dv/murphi/pipeline.m clean "$two_tags" || failed=1
+variant pipeline_restored_read dv/murphi/pipeline.m error "$witness" || failed=1
 check transfer dv/murphi/transfer.m clean || failed=1
 variant transfer_one_bank dv/murphi/transfer.m clean "$one_bank" || failed=1
 variant transfer_four dv/murphi/transfer.m clean "$four" || failed=1
@@ -83,7 +90,8 @@ variant transfer_old_four dv/murphi/transfer.m clean "$four;$old_rule" || failed
 
 if [ "${1:-}" = --counterexamples ]; then
   for pair in message:READ_MERGES_QUEUE message:SKIP_NEEDS_COVER message:DRAIN_WAITS_SAVES \
-              pipeline:FREE_KEPT_AT_FAULT transfer:RESERVE_OLDER transfer:GROUP_ORDER \
+              pipeline:FREE_KEPT_AT_FAULT pipeline:ISSUE_WAITS_ROLLBACK \
+              transfer:RESERVE_OLDER transfer:GROUP_ORDER \
               transfer:WAW_FLAG transfer:WAR_FLAG; do
     model=${pair%%:*}
     rule=${pair#*:}

@@ -27,6 +27,7 @@ localparam integer TB_DEPTH = 8;  // load transfer buffer entries
 localparam integer NSUB = (BANKS < UNDO_DEPTH) ? BANKS : UNDO_DEPTH;
 localparam integer SUB_DEPTH = UNDO_DEPTH / NSUB;
 localparam integer UNDO_CNT_W = ((GRP_W > $clog2(SUB_DEPTH)) ? GRP_W : $clog2(SUB_DEPTH)) + 1;
+localparam integer XL_REQS = 2;  // cross-lane bank requesters in every lane
 
 // OPERAND SELECT
 localparam [1:0] OPND_VS1 = 2'd0;

@@ -1,4 +1,4 @@
-// One 64-bit lane slice of the register file: read arbiter, write buffer and banks.
+// One 64-bit lane slice of the register file: read arbiter, write buffer, undo log and banks.
 module dvr_lane #(
     parameter integer VLEN = 256,
     parameter integer LANES = 2,
@@ -47,7 +47,28 @@ module dvr_lane #(
     head_tag,
     tb_clear,
     tb_leave,
-    tag_busy
+    tag_busy,
+    wr_save,
+    wr_group,
+    ld_save,
+    cmt_valid,
+    cmt_tag,
+    kill_valid,
+    kill_tag,
+    kill_fault,
+    kill_set,
+    kill_group,
+    kill_be,
+    reserve_ask,
+    reserve_take,
+    reserve_tag,
+    reserve_need,
+    reserve_room,
+    rb_busy,
+    rb_done,
+    drain_busy,
+    tag_held,
+    perf_drain
 );
   // Only part of the shared definitions is used here
   /* verilator lint_off UNUSEDPARAM */
@@ -103,6 +124,29 @@ module dvr_lane #(
   output wire [TB_DEPTH-1:0] tb_leave;
   output wire [NSLOT-1:0] tag_busy;
 
+  // SPECULATION
+  input wire [NW-1:0] wr_save;
+  input wire [NW*GRP_W-1:0] wr_group;
+  input wire ld_save;
+  input wire cmt_valid;
+  input wire [TAG_W-1:0] cmt_tag;
+  input wire kill_valid;
+  input wire [TAG_W-1:0] kill_tag;
+  input wire kill_fault;
+  input wire [NSLOT-1:0] kill_set;
+  input wire [GRP_W-1:0] kill_group;
+  input wire [LANE_BYTES-1:0] kill_be;
+  input wire reserve_ask;
+  input wire reserve_take;
+  input wire [TAG_W-1:0] reserve_tag;
+  input wire [NSUB*UNDO_CNT_W-1:0] reserve_need;
+  output wire [NSUB*UNDO_CNT_W-1:0] reserve_room;
+  output wire rb_busy;
+  output wire rb_done;
+  output wire drain_busy;
+  output wire [NSLOT-1:0] tag_held;
+  output wire perf_drain;
+
   // BANK BUSES
   wire [BANKS-1:0] bank_rd_en;
   wire [BANKS*ROW_W-1:0] bank_rd_row;
@@ -114,6 +158,29 @@ module dvr_lane #(
   wire [BANKS*ROW_W-1:0] byp_row;
   wire [BANKS*LANE_BITS-1:0] byp_data;
   wire [BANKS*LANE_BYTES-1:0] byp_be;
+
+  // SAVES AND RESTORES
+  // The undo log sees only the saves that won their bank, and save_win
+  // implies save_req
+  wire [BANKS-1:0] save_req;
+  wire [BANKS*TAG_W-1:0] save_tag;
+  wire [BANKS*ROW_W-1:0] save_row;
+  wire [BANKS*GRP_W-1:0] save_group;
+  wire [BANKS*TAG_W-1:0] save_age;
+  wire [BANKS-1:0] save_win;
+  wire [BANKS-1:0] save_grant;
+  wire [BANKS-1:0] restore_valid;
+  wire [BANKS*ROW_W-1:0] restore_row;
+  wire [BANKS*LANE_BITS-1:0] restore_data;
+  wire [BANKS*LANE_BYTES-1:0] restore_be;
+  wire [BANKS-1:0] restore_ready;
+
+  // The scoreboard forms issue readiness and ERR_UNDO from reserve_room
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire undo_reserve_fit;
+  wire undo_reserve_over;
+  wire undo_perf_stall;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ ARBITER
   dvr_rdarb #(
@@ -135,6 +202,10 @@ module dvr_lane #(
       .rd_row(rd_row),
       .rd_age(rd_age),
       .rd_grant(rd_grant),
+      .save_req(save_req),
+      .save_row(save_row),
+      .save_age(save_age),
+      .save_win(save_win),
       .bank_rd_en(bank_rd_en),
       .bank_rd_row(bank_rd_row),
       .bank_rd_data(bank_rd_data),
@@ -192,7 +263,76 @@ module dvr_lane #(
       .bank_wr_be(bank_wr_be),
       .byp_row(byp_row),
       .byp_data(byp_data),
-      .byp_be(byp_be)
+      .byp_be(byp_be),
+      .wr_save(wr_save),
+      .wr_group(wr_group),
+      .ld_save(ld_save),
+      .cmt_valid(cmt_valid),
+      .cmt_tag(cmt_tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .kill_fault(kill_fault),
+      .kill_set(kill_set),
+      .kill_group(kill_group),
+      .kill_be(kill_be),
+      .save_req(save_req),
+      .save_tag(save_tag),
+      .save_row(save_row),
+      .save_group(save_group),
+      .save_age(save_age),
+      .save_grant(save_grant),
+      .restore_valid(restore_valid),
+      .restore_row(restore_row),
+      .restore_data(restore_data),
+      .restore_be(restore_be),
+      .restore_ready(restore_ready)
+  );
+
+  // UNDO LOG
+  dvr_undo #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_undo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reserve_ask(reserve_ask),
+      .reserve_take(reserve_take),
+      .reserve_tag(reserve_tag),
+      .reserve_need(reserve_need),
+      .reserve_room(reserve_room),
+      .reserve_fit(undo_reserve_fit),
+      .reserve_over(undo_reserve_over),
+      .cmt_valid(cmt_valid),
+      .cmt_tag(cmt_tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .kill_fault(kill_fault),
+      .kill_set(kill_set),
+      .kill_group(kill_group),
+      .kill_be(kill_be),
+      .rb_busy(rb_busy),
+      .rb_done(rb_done),
+      .drain_busy(drain_busy),
+      .save_req(save_win),
+      .save_tag(save_tag),
+      .save_row(save_row),
+      .save_group(save_group),
+      .save_grant(save_grant),
+      .save_data(bank_rd_data),
+      .restore_valid(restore_valid),
+      .restore_row(restore_row),
+      .restore_data(restore_data),
+      .restore_be(restore_be),
+      .restore_ready(restore_ready),
+      .tag_held(tag_held),
+      .perf_stall(undo_perf_stall),
+      .perf_drain(perf_drain)
   );
 
   // BANKS

@@ -21,6 +21,10 @@ module dvr_rdarb #(
     rd_row,
     rd_age,
     rd_grant,
+    save_req,
+    save_row,
+    save_age,
+    save_win,
     bank_rd_en,
     bank_rd_row,
     bank_rd_data,
@@ -56,6 +60,11 @@ module dvr_rdarb #(
   input [NR*TAG_W-1:0] rd_age;
   output [NR-1:0] rd_grant;
 
+  input [BANKS-1:0] save_req;
+  input [BANKS*ROW_W-1:0] save_row;
+  input [BANKS*TAG_W-1:0] save_age;
+  output [BANKS-1:0] save_win;
+
   output [BANKS-1:0] bank_rd_en;
   output [BANKS*ROW_W-1:0] bank_rd_row;
   input [BANKS*WORD_BITS-1:0] bank_rd_data;
@@ -82,7 +91,8 @@ module dvr_rdarb #(
   // have waited at least as long, each of which is then granted and falls
   // behind. One other requester at least took the bank while it was not
   // urgent and cannot pass it again, so no wait exceeds NR + NREQ - 2 and the
-  // counter never saturates in use.
+  // counter never saturates in use. Saves are never urgent, so they can
+  // delay a request only before it turns urgent.
   reg [NREQ*WAIT_W-1:0] wait_reg;
   reg [NREQ*WAIT_W-1:0] wait_next;
 
@@ -102,16 +112,31 @@ module dvr_rdarb #(
     end
   end
 
+  // SAVE KEYS
+  // A save ranks as a request that has not waited and comes after every
+  // port, so it loses every tie and never beats an urgent request.
+  reg [BANKS*KEY_W-1:0] save_key;
+
+  always @* begin : save_key_build
+    integer c;
+    for (c = 0; c < BANKS; c = c + 1) begin
+      save_key[c*KEY_W+:KEY_W] = {{WAIT_W{1'b0}}, ~save_age[c*TAG_W+:TAG_W]};
+    end
+  end
+
   // ARBITRATION
   // Bit q of row p is set when requester q wins over p on p's bank. The key
   // with the port number as last tiebreak is a strict order, so every bank
   // keeps exactly one winner.
   reg [NREQ*NREQ-1:0] req_beaten;
+  reg [NREQ-1:0] req_saved;  // a save of the request's bank wins over it
   reg [NREQ-1:0] req_win;
+  reg [BANKS-1:0] save_beaten;
 
   always @* begin : arbitrate
     integer p;
     integer q;
+    integer c;
     for (p = 0; p < NREQ; p = p + 1) begin
       for (q = 0; q < NREQ; q = q + 1) begin
         if (q == p) begin
@@ -126,9 +151,28 @@ module dvr_rdarb #(
               req_key[q*KEY_W+:KEY_W] > req_key[p*KEY_W+:KEY_W];
         end
       end
-      req_win[p] = req_valid[p] & ~|req_beaten[p*NREQ+:NREQ];
+      req_saved[p] = 1'b0;
+      for (c = 0; c < BANKS; c = c + 1) begin
+        if (save_req[c] && req_bank[p*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
+            save_key[c*KEY_W+:KEY_W] > req_key[p*KEY_W+:KEY_W]) begin
+          req_saved[p] = 1'b1;
+        end
+      end
+      req_win[p] = req_valid[p] & ~|req_beaten[p*NREQ+:NREQ] & ~req_saved[p];
+    end
+
+    for (c = 0; c < BANKS; c = c + 1) begin
+      save_beaten[c] = 1'b0;
+      for (q = 0; q < NREQ; q = q + 1) begin
+        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
+            req_key[q*KEY_W+:KEY_W] >= save_key[c*KEY_W+:KEY_W]) begin
+          save_beaten[c] = 1'b1;
+        end
+      end
     end
   end
+
+  assign save_win = save_req & ~save_beaten & {BANKS{rst_n}};
 
   assign rd_grant = (req_win[NR-1:0] | rd_drop) & {NR{rst_n}};
 
@@ -154,6 +198,8 @@ module dvr_rdarb #(
   end
 
   // STAGE 1 BANK GRANTS
+  // A bank won by a save is read for the undo log and steers no port.
+  reg [BANKS-1:0] s1_save_reg;
   reg [BANKS-1:0] s1_bank_valid_reg;
   reg [BANKS-1:0] s1_bank_valid_next;
   reg [BANKS*ROW_W-1:0] s1_bank_row_reg;
@@ -168,7 +214,7 @@ module dvr_rdarb #(
 
       always @* begin : bank_grant
         integer p;
-        s1_bank_row_next[b*ROW_W+:ROW_W] = {ROW_W{1'b0}};
+        s1_bank_row_next[b*ROW_W+:ROW_W] = {ROW_W{save_win[b]}} & save_row[b*ROW_W+:ROW_W];
         s1_bank_req_next[b*REQ_W+:REQ_W] = {REQ_W{1'b0}};
         for (p = 0; p < NREQ; p = p + 1) begin
           hit[p] = req_win[p] && req_bank[p*BANK_W+:BANK_W] == BANK_ID;
@@ -185,9 +231,11 @@ module dvr_rdarb #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      s1_save_reg       <= {BANKS{1'b0}};
       s1_bank_valid_reg <= {BANKS{1'b0}};
       s1_bank_req_reg   <= {BANKS * REQ_W{1'b0}};
     end else begin
+      s1_save_reg       <= save_win;
       s1_bank_valid_reg <= s1_bank_valid_next;
       s1_bank_req_reg   <= s1_bank_req_next;
     end
@@ -219,7 +267,7 @@ module dvr_rdarb #(
   end
 
   // STAGE 2 BANK READ AND OVERLAY
-  assign bank_rd_en  = s1_bank_valid_reg;
+  assign bank_rd_en  = s1_bank_valid_reg | s1_save_reg;
   assign bank_rd_row = s1_bank_row_reg;
   assign byp_row     = s1_bank_row_reg;
 

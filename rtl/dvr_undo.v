@@ -43,8 +43,6 @@ module dvr_undo #(
     restore_data,
     restore_be,
     restore_ready,
-    pend_row,
-    pend_hit,
     tag_held,
     perf_stall,
     perf_drain
@@ -108,9 +106,7 @@ module dvr_undo #(
   output reg [BANKS*LANE_BYTES-1:0] restore_be;
   input wire [BANKS-1:0] restore_ready;
 
-  // LOOKUP AND STATUS
-  input wire [BANKS*ROW_W-1:0] pend_row;
-  output reg [BANKS-1:0] pend_hit;
+  // STATUS
   output reg [NSLOT-1:0] tag_held;
   output wire perf_stall;
   output wire perf_drain;
@@ -140,9 +136,21 @@ module dvr_undo #(
   reg [NSUB*UNDO_CNT_W-1:0] room_next;
 
   // SAVES ON THEIR WAY
+  // A save is granted in one cycle, reads its bank in the next while the
+  // queue head writes, and lands one cycle later.
+  reg [NSUB-1:0] read_valid_reg;
+  reg [NSUB-1:0] read_valid_next;
+  reg [NSUB*TAG_W-1:0] read_tag_reg;
+  reg [NSUB*TAG_W-1:0] read_tag_next;
+  reg [NSUB*SHARE_W-1:0] read_share_reg;
+  reg [NSUB*SHARE_W-1:0] read_share_next;
+  reg [NSUB*ROW_W-1:0] read_row_reg;
+  reg [NSUB*ROW_W-1:0] read_row_next;
+  reg [NSUB*GRP_W-1:0] read_group_reg;
+  reg [NSUB*GRP_W-1:0] read_group_next;
   reg [NSUB-1:0] land_valid_reg;
   reg [NSUB-1:0] land_valid_next;
-  reg [NSUB-1:0] land_kill_reg;  // rolled back in its grant cycle
+  reg [NSUB-1:0] land_kill_reg;  // rolled back while its bank was read
   reg [NSUB-1:0] land_kill_next;
   reg [NSUB-1:0] land_part_reg;
   reg [NSUB-1:0] land_part_next;
@@ -192,7 +200,7 @@ module dvr_undo #(
   end
 
   // LANDING
-  // A save lands the cycle after its grant, with the bank's old word, in
+  // A save lands two cycles after its grant, with the bank's old word, in
   // the lowest free entry of its sub-log.
   reg [NSUB-1:0] land_live;
   reg [NSUB-1:0] land_pend;
@@ -432,7 +440,7 @@ module dvr_undo #(
     end
   end
 
-  assign perf_drain = |restore_valid;
+  assign perf_drain = |restore_take;
 
   // DRAIN SELECT
   // From rollback done on, each sub-log reads its youngest pending entry
@@ -489,7 +497,8 @@ module dvr_undo #(
 
   // PENDING ROWS
   // A pending entry, or a rolled-back save on its way, holds its row
-  // against reads and saves.
+  // against saves. Reads never meet such a row, so no lookup is offered
+  // to them.
   reg [BANKS-1:0] save_pend;
 
   always @* begin : c_pending
@@ -501,35 +510,26 @@ module dvr_undo #(
     for (b = 0; b < BANKS; b = b + 1) begin
       s = b & (NSUB - 1);
       share = b[SUB_W+:SHARE_W];
-      pend_hit[b] = 1'b0;
       save_pend[b] = 1'b0;
       for (i = 0; i < SUB_DEPTH; i = i + 1) begin
         e = s * SUB_DEPTH + i;
-        if (pend_reg[e] && entry_share_reg[e*SHARE_W+:SHARE_W] == share) begin
-          if (entry_row_reg[e*ROW_W+:ROW_W] == pend_row[b*ROW_W+:ROW_W]) begin
-            pend_hit[b] = rst_n;
-          end
-          if (entry_row_reg[e*ROW_W+:ROW_W] == save_row[b*ROW_W+:ROW_W]) begin
-            save_pend[b] = 1'b1;
-          end
-        end
-      end
-      if (land_valid_reg[s] && land_kill_reg[s] && land_share_reg[s*SHARE_W+:SHARE_W] == share)
-      begin
-        if (land_row_reg[s*ROW_W+:ROW_W] == pend_row[b*ROW_W+:ROW_W]) begin
-          pend_hit[b] = rst_n;
-        end
-        if (land_row_reg[s*ROW_W+:ROW_W] == save_row[b*ROW_W+:ROW_W]) begin
+        if (pend_reg[e] && entry_share_reg[e*SHARE_W+:SHARE_W] == share &&
+            entry_row_reg[e*ROW_W+:ROW_W] == save_row[b*ROW_W+:ROW_W]) begin
           save_pend[b] = 1'b1;
         end
+      end
+      if (land_valid_reg[s] && land_kill_reg[s] && land_share_reg[s*SHARE_W+:SHARE_W] == share &&
+          land_row_reg[s*ROW_W+:ROW_W] == save_row[b*ROW_W+:ROW_W]) begin
+        save_pend[b] = 1'b1;
       end
     end
   end
 
   // SAVE GRANT
-  // One save per sub-log and cycle. Banks that share a sub-log take turns,
-  // and a bank whose restore is offered takes no save, since the restore
-  // goes ahead of its queue head.
+  // One save per sub-log and cycle. Banks that share a sub-log take turns.
+  // A bank whose restore is offered takes no save, since the restore goes
+  // ahead of its queue head, and a tag rolled back in this cycle takes none,
+  // so every rolled-back save has landed RB_LATENCY cycles later.
   reg [BANKS-1:0] save_ok;
 
   always @* begin : c_grant
@@ -539,7 +539,8 @@ module dvr_undo #(
     reg [SHARE_W-1:0] distance_b;
     reg [SHARE_W-1:0] distance_c;
     for (b = 0; b < BANKS; b = b + 1) begin
-      save_ok[b] = save_req[b] & ~save_pend[b] & ~restore_offer[b];
+      save_ok[b] = save_req[b] & ~save_pend[b] & ~restore_offer[b] &
+          ~(kill_valid & kill_set[save_tag[b*TAG_W+:TAG_W]]);
     end
 
     for (b = 0; b < BANKS; b = b + 1) begin
@@ -556,8 +557,9 @@ module dvr_undo #(
   end
 
   // SAVE PIPELINE
-  // A save granted in a rollback cycle is marked as it is registered, and
-  // a faulting tag's save of a group below the fault group is dropped.
+  // A save whose tag is rolled back while its bank is read is marked as it
+  // moves on, and a faulting tag's save of a group below the fault group is
+  // dropped there.
   always @* begin : c_save
     integer s;
     integer h;
@@ -566,41 +568,44 @@ module dvr_undo #(
     reg [GRP_W-1:0] group;
     reg killed;
     reg faulting;
-    land_valid_next = {NSUB{1'b0}};
-    land_tag_next = {NSUB * TAG_W{1'b0}};
-    land_share_next = {NSUB * SHARE_W{1'b0}};
-    land_row_next = {NSUB * ROW_W{1'b0}};
-    land_group_next = {NSUB * GRP_W{1'b0}};
+    read_valid_next = {NSUB{1'b0}};
+    read_tag_next = {NSUB * TAG_W{1'b0}};
+    read_share_next = {NSUB * SHARE_W{1'b0}};
+    read_row_next = {NSUB * ROW_W{1'b0}};
+    read_group_next = {NSUB * GRP_W{1'b0}};
     turn_next = turn_reg;
     for (s = 0; s < NSUB; s = s + 1) begin
       for (h = 0; h < SHARE; h = h + 1) begin
         b = (h << SUB_W) + s;
         if (save_grant[b]) begin
-          land_valid_next[s] = 1'b1;
-          land_tag_next[s*TAG_W+:TAG_W] = save_tag[b*TAG_W+:TAG_W];
-          land_share_next[s*SHARE_W+:SHARE_W] = h[SHARE_W-1:0];
-          land_row_next[s*ROW_W+:ROW_W] = save_row[b*ROW_W+:ROW_W];
-          land_group_next[s*GRP_W+:GRP_W] = save_group[b*GRP_W+:GRP_W];
+          read_valid_next[s] = 1'b1;
+          read_tag_next[s*TAG_W+:TAG_W] = save_tag[b*TAG_W+:TAG_W];
+          read_share_next[s*SHARE_W+:SHARE_W] = h[SHARE_W-1:0];
+          read_row_next[s*ROW_W+:ROW_W] = save_row[b*ROW_W+:ROW_W];
+          read_group_next[s*GRP_W+:GRP_W] = save_group[b*GRP_W+:GRP_W];
           if (SHARE > 1) begin
             turn_next[s*SHARE_W+:SHARE_W] = h[SHARE_W-1:0] + 1'b1;
           end
         end
       end
 
-      tag = land_tag_next[s*TAG_W+:TAG_W];
-      group = land_group_next[s*GRP_W+:GRP_W];
+      tag = read_tag_reg[s*TAG_W+:TAG_W];
+      group = read_group_reg[s*GRP_W+:GRP_W];
       killed = kill_valid & kill_set[tag];
       faulting = kill_fault & (tag == kill_tag);
-      land_kill_next[s] = land_valid_next[s] & killed & ~(faulting & (group < kill_group));
+      land_valid_next[s] = read_valid_reg[s] & ~(killed & faulting & (group < kill_group));
+      land_kill_next[s] = read_valid_reg[s] & killed & ~(faulting & (group < kill_group));
       land_part_next[s] = faulting & (group == kill_group);
-      if (killed && faulting && group < kill_group) begin
-        land_valid_next[s] = 1'b0;
-      end
     end
+    land_tag_next   = read_tag_reg;
+    land_share_next = read_share_reg;
+    land_row_next   = read_row_reg;
+    land_group_next = read_group_reg;
   end
 
   // ROLLBACK
-  // Rollback done waits for the save granted in the kill cycle to land.
+  // Rollback done waits for the save granted in the cycle before the kill
+  // to land.
   always @* begin : c_rollback
     if (kill_valid) begin
       rb_count_next = RB_START;
@@ -628,6 +633,9 @@ module dvr_undo #(
         end
       end
       for (s = 0; s < NSUB; s = s + 1) begin
+        if (read_valid_reg[s] && read_tag_reg[s*TAG_W+:TAG_W] == t[TAG_W-1:0]) begin
+          tag_held[t] = 1'b1;
+        end
         if (land_valid_reg[s] && land_tag_reg[s*TAG_W+:TAG_W] == t[TAG_W-1:0]) begin
           tag_held[t] = 1'b1;
         end
@@ -664,6 +672,7 @@ module dvr_undo #(
       open_reg <= {NSLOT{1'b0}};
       reserved_reg <= {NSLOT * NSUB * UNDO_CNT_W{1'b0}};
       room_reg <= {NSUB{SUB_FULL}};
+      read_valid_reg <= {NSUB{1'b0}};
       land_valid_reg <= {NSUB{1'b0}};
       land_kill_reg <= {NSUB{1'b0}};
       land_part_reg <= {NSUB{1'b0}};
@@ -678,6 +687,7 @@ module dvr_undo #(
       open_reg <= open_next;
       reserved_reg <= reserved_next;
       room_reg <= room_next;
+      read_valid_reg <= read_valid_next;
       land_valid_reg <= land_valid_next;
       land_kill_reg <= land_kill_next;
       land_part_reg <= land_part_next;
@@ -690,6 +700,10 @@ module dvr_undo #(
 
   // Save payload, not reset
   always @(posedge clk) begin
+    read_tag_reg   <= read_tag_next;
+    read_share_reg <= read_share_next;
+    read_row_reg   <= read_row_next;
+    read_group_reg <= read_group_next;
     land_tag_reg   <= land_tag_next;
     land_share_reg <= land_share_next;
     land_row_reg   <= land_row_next;

@@ -46,7 +46,29 @@ module dvr_wrbuf #(
     bank_wr_be,
     byp_row,
     byp_data,
-    byp_be
+    byp_be,
+    wr_save,
+    wr_group,
+    ld_save,
+    cmt_valid,
+    cmt_tag,
+    kill_valid,
+    kill_tag,
+    kill_fault,
+    kill_set,
+    kill_group,
+    kill_be,
+    save_req,
+    save_tag,
+    save_row,
+    save_group,
+    save_age,
+    save_grant,
+    restore_valid,
+    restore_row,
+    restore_data,
+    restore_be,
+    restore_ready
 );
   // The shared header defines codes this unit has no use for
   /* verilator lint_off UNUSEDPARAM */
@@ -106,6 +128,32 @@ module dvr_wrbuf #(
   output reg [BANKS*WORD_BITS-1:0] byp_data;
   output reg [BANKS*LANE_BYTES-1:0] byp_be;
 
+  // SPECULATION
+  input wire [NW-1:0] wr_save;
+  input wire [NW*GRP_W-1:0] wr_group;
+  input wire ld_save;
+  input wire cmt_valid;
+  input wire [TAG_W-1:0] cmt_tag;
+  input wire kill_valid;
+  input wire [TAG_W-1:0] kill_tag;
+  input wire kill_fault;
+  input wire [NSLOT-1:0] kill_set;
+  input wire [GRP_W-1:0] kill_group;
+  input wire [LANE_BYTES-1:0] kill_be;
+
+  // SAVES AND RESTORES
+  output reg [BANKS-1:0] save_req;
+  output reg [BANKS*TAG_W-1:0] save_tag;
+  output reg [BANKS*ROW_W-1:0] save_row;
+  output reg [BANKS*GRP_W-1:0] save_group;
+  output reg [BANKS*TAG_W-1:0] save_age;
+  input wire [BANKS-1:0] save_grant;
+  input wire [BANKS-1:0] restore_valid;
+  input wire [BANKS*ROW_W-1:0] restore_row;
+  input wire [BANKS*WORD_BITS-1:0] restore_data;
+  input wire [BANKS*LANE_BYTES-1:0] restore_be;
+  output reg [BANKS-1:0] restore_ready;
+
   // BANK QUEUE STATE
   reg [NQ-1:0] wq_valid_reg;
   reg [NQ-1:0] wq_valid_next;
@@ -115,7 +163,13 @@ module dvr_wrbuf #(
   reg [BANKS*WQ_PTR_W-1:0] wq_wr_ptr_next;
   reg [BANKS*WQ_CNT_W-1:0] wq_count_reg;
   reg [BANKS*WQ_CNT_W-1:0] wq_count_next;
+  reg [NQ-1:0] wq_save_reg;  // the entry's write needs a save
+  reg [NQ-1:0] wq_save_next;
+  reg [BANKS-1:0] wq_granted_reg;  // the head's save was granted, the head writes
+  reg [BANKS-1:0] land_valid_reg;  // a granted save lands in the undo log
+  reg [BANKS*TAG_W-1:0] land_tag_reg;
   reg [NQ*TAG_W-1:0] wq_tag_reg;
+  reg [NQ*GRP_W-1:0] wq_group_reg;
   reg [ROW_W-1:0] wq_row_reg[0:NQ-1];
   reg [WORD_BITS-1:0] wq_data_reg[0:NQ-1];
   reg [LANE_BYTES-1:0] wq_be_reg[0:NQ-1];
@@ -132,6 +186,8 @@ module dvr_wrbuf #(
   reg [TB_DEPTH*TAG_W-1:0] tb_tag_reg;
   reg [TB_DEPTH*GRP_W-1:0] tb_group_reg;
   reg [TB_DEPTH-1:0] tb_last_reg;
+  reg [TB_DEPTH-1:0] tb_save_reg;
+  reg [TB_DEPTH-1:0] tb_save_next;
   reg [TB_DEPTH*BANK_W-1:0] tb_bank_reg;
   reg [TB_DEPTH*ROW_W-1:0] tb_row_reg;
   reg [TB_DEPTH*LANE_BYTES-1:0] tb_be_reg;
@@ -141,6 +197,66 @@ module dvr_wrbuf #(
   assign tb_tag   = tb_tag_reg;
   assign tb_group = tb_group_reg;
   assign tb_last  = tb_last_reg;
+
+  // ROLLBACK AND COMMIT RULES
+  // A kill drops every entry of a tag in kill_set, a write pushed in that
+  // cycle included. A fault keeps the faulting tag's entries of kill_group
+  // and below, trims those of kill_group to the bytes below the fault and
+  // clears the tag's save flags. A commit clears the save flags of its tag.
+  reg [NQ-1:0] wq_drop;
+  reg [NQ-1:0] wq_trim;
+  reg [NQ-1:0] wq_unsave;
+  reg [TB_DEPTH-1:0] tb_drop;
+  reg [TB_DEPTH-1:0] tb_trim;
+  reg [TB_DEPTH-1:0] tb_unsave;
+  reg [BANKS-1:0] push_drop;
+  reg [BANKS-1:0] push_trim;
+  reg [BANKS-1:0] push_unsave;
+  reg ld_kill;
+  reg ld_trim;
+  reg ld_unsave;
+  reg [BANKS*TAG_W-1:0] wq_push_tag;
+  reg [BANKS*GRP_W-1:0] wq_push_group;
+
+  always @* begin : c_rules
+    integer e;
+    integer i;
+    integer b;
+    reg [TAG_W-1:0] tag;
+    reg [GRP_W-1:0] group;
+    reg faulting;
+    for (e = 0; e < NQ; e = e + 1) begin
+      tag = wq_tag_reg[e*TAG_W+:TAG_W];
+      group = wq_group_reg[e*GRP_W+:GRP_W];
+      faulting = kill_valid & kill_fault & (tag == kill_tag);
+      wq_drop[e] = kill_valid & kill_set[tag] & ~(faulting & (group <= kill_group));
+      wq_trim[e] = faulting & (group == kill_group);
+      wq_unsave[e] = faulting | (cmt_valid & (tag == cmt_tag));
+    end
+
+    for (i = 0; i < TB_DEPTH; i = i + 1) begin
+      tag = tb_tag_reg[i*TAG_W+:TAG_W];
+      group = tb_group_reg[i*GRP_W+:GRP_W];
+      faulting = kill_valid & kill_fault & (tag == kill_tag);
+      tb_drop[i] = kill_valid & kill_set[tag] & ~(faulting & (group <= kill_group));
+      tb_trim[i] = faulting & (group == kill_group);
+      tb_unsave[i] = faulting | (cmt_valid & (tag == cmt_tag));
+    end
+
+    for (b = 0; b < BANKS; b = b + 1) begin
+      tag = wq_push_tag[b*TAG_W+:TAG_W];
+      group = wq_push_group[b*GRP_W+:GRP_W];
+      faulting = kill_valid & kill_fault & (tag == kill_tag);
+      push_drop[b] = kill_valid & kill_set[tag] & ~(faulting & (group <= kill_group));
+      push_trim[b] = faulting & (group == kill_group);
+      push_unsave[b] = faulting | (cmt_valid & (tag == cmt_tag));
+    end
+
+    faulting  = kill_valid & kill_fault & (ld_tag == kill_tag);
+    ld_kill   = kill_valid & kill_set[ld_tag] & ~(faulting & (ld_group <= kill_group));
+    ld_trim   = faulting & (ld_group == kill_group);
+    ld_unsave = faulting | (cmt_valid & (ld_tag == cmt_tag));
+  end
 
   // ELIGIBLE ENTRIES
   // Flag set, no earlier return of its tag and group held
@@ -181,6 +297,8 @@ module dvr_wrbuf #(
   reg [BANKS-1:0] tb_nom_valid;
   reg [BANKS*TAG_W-1:0] tb_nom_age;
   reg [BANKS*TAG_W-1:0] tb_nom_tag;
+  reg [BANKS*GRP_W-1:0] tb_nom_group;
+  reg [BANKS-1:0] tb_nom_save;
   reg [BANKS*ROW_W-1:0] tb_nom_row;
   reg [BANKS*LANE_BYTES-1:0] tb_nom_be;
   reg [BANKS*WORD_BITS-1:0] tb_nom_data;
@@ -238,12 +356,17 @@ module dvr_wrbuf #(
       end
 
       tb_nom_tag[b*TAG_W+:TAG_W] = {TAG_W{1'b0}};
+      tb_nom_group[b*GRP_W+:GRP_W] = {GRP_W{1'b0}};
+      tb_nom_save[b] = 1'b0;
       tb_nom_row[b*ROW_W+:ROW_W] = {ROW_W{1'b0}};
       tb_nom_be[b*LANE_BYTES+:LANE_BYTES] = {LANE_BYTES{1'b0}};
       tb_nom_data[b*WORD_BITS+:WORD_BITS] = {WORD_BITS{1'b0}};
       for (i = 0; i < TB_DEPTH; i = i + 1) begin
         if (tb_nominee[b*TB_DEPTH+i]) begin
           tb_nom_tag[b*TAG_W+:TAG_W] = tb_nom_tag[b*TAG_W+:TAG_W] | tb_tag_reg[i*TAG_W+:TAG_W];
+          tb_nom_group[b*GRP_W+:GRP_W] = tb_nom_group[b*GRP_W+:GRP_W] |
+              tb_group_reg[i*GRP_W+:GRP_W];
+          tb_nom_save[b] = tb_nom_save[b] | tb_save_reg[i];
           tb_nom_row[b*ROW_W+:ROW_W] = tb_nom_row[b*ROW_W+:ROW_W] | tb_row_reg[i*ROW_W+:ROW_W];
           tb_nom_be[b*LANE_BYTES+:LANE_BYTES] = tb_nom_be[b*LANE_BYTES+:LANE_BYTES] |
               tb_be_reg[i*LANE_BYTES+:LANE_BYTES];
@@ -314,7 +437,7 @@ module dvr_wrbuf #(
 
   // QUEUE PUSH
   reg [BANKS-1:0] wq_push;
-  reg [BANKS*TAG_W-1:0] wq_push_tag;
+  reg [BANKS-1:0] wq_push_save;
   reg [BANKS*ROW_W-1:0] wq_push_row;
   reg [BANKS*LANE_BYTES-1:0] wq_push_be;
   reg [BANKS*WORD_BITS-1:0] wq_push_data;
@@ -326,6 +449,8 @@ module dvr_wrbuf #(
     for (b = 0; b < BANKS; b = b + 1) begin
       wq_push[b] = tb_take[b];
       wq_push_tag[b*TAG_W+:TAG_W] = {TAG_W{tb_take[b]}} & tb_nom_tag[b*TAG_W+:TAG_W];
+      wq_push_group[b*GRP_W+:GRP_W] = {GRP_W{tb_take[b]}} & tb_nom_group[b*GRP_W+:GRP_W];
+      wq_push_save[b] = tb_take[b] & tb_nom_save[b];
       wq_push_row[b*ROW_W+:ROW_W] = {ROW_W{tb_take[b]}} & tb_nom_row[b*ROW_W+:ROW_W];
       wq_push_be[b*LANE_BYTES+:LANE_BYTES] = {LANE_BYTES{tb_take[b]}} &
           tb_nom_be[b*LANE_BYTES+:LANE_BYTES];
@@ -336,6 +461,9 @@ module dvr_wrbuf #(
         wq_push[b] = wq_push[b] | push_hit;
         wq_push_tag[b*TAG_W+:TAG_W] = wq_push_tag[b*TAG_W+:TAG_W] |
             ({TAG_W{push_hit}} & wr_tag[p*TAG_W+:TAG_W]);
+        wq_push_group[b*GRP_W+:GRP_W] = wq_push_group[b*GRP_W+:GRP_W] |
+            ({GRP_W{push_hit}} & wr_group[p*GRP_W+:GRP_W]);
+        wq_push_save[b] = wq_push_save[b] | (push_hit & wr_save[p]);
         wq_push_row[b*ROW_W+:ROW_W] = wq_push_row[b*ROW_W+:ROW_W] |
             ({ROW_W{push_hit}} & wr_row[p*ROW_W+:ROW_W]);
         wq_push_be[b*LANE_BYTES+:LANE_BYTES] = wq_push_be[b*LANE_BYTES+:LANE_BYTES] |
@@ -347,26 +475,52 @@ module dvr_wrbuf #(
   end
 
   // QUEUE HEAD
-  // The head leaves in every cycle its queue is not empty and writes the
-  // bank when its valid bit is set.
+  // A head whose write needs a save asks for it and writes in the cycle
+  // after the grant, when the save reads the old word. A restore offered by
+  // the undo log writes ahead of the head, except in a granted head's write
+  // cycle. A dropped head leaves without a write.
   reg [BANKS*WQ_IDX_W-1:0] wq_head;
   reg [BANKS*WQ_IDX_W-1:0] wq_tail;
-  wire [BANKS-1:0] wq_pop;
+  reg [BANKS-1:0] wq_pop;
+  reg [BANKS-1:0] wq_push_go;
 
   genvar gb;
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_queue
       localparam [BANK_W-1:0] BANK = gb;
-
-      assign wq_pop[gb] = |wq_count_reg[gb*WQ_CNT_W+:WQ_CNT_W];
+      wire [WQ_IDX_W-1:0] head = wq_head[gb*WQ_IDX_W+:WQ_IDX_W];
+      wire [TAG_W-1:0] head_tag_field = wq_tag_reg[head*TAG_W+:TAG_W];
+      wire filled = |wq_count_reg[gb*WQ_CNT_W+:WQ_CNT_W];
+      wire head_valid = filled & wq_valid_reg[head];
+      wire head_hold = wq_save_reg[head] & ~wq_granted_reg[gb];
+      wire restore_take = restore_valid[gb] & ~wq_granted_reg[gb];
+      wire head_write = head_valid & ~wq_drop[head] & ~head_hold & ~restore_take;
 
       always @* begin
         wq_head[gb*WQ_IDX_W+:WQ_IDX_W] = {BANK, wq_rd_ptr_reg[gb*WQ_PTR_W+:WQ_PTR_W]};
         wq_tail[gb*WQ_IDX_W+:WQ_IDX_W] = {BANK, wq_wr_ptr_reg[gb*WQ_PTR_W+:WQ_PTR_W]};
-        bank_wr_en[gb] = rst_n & wq_pop[gb] & wq_valid_reg[wq_head[gb*WQ_IDX_W+:WQ_IDX_W]];
-        bank_wr_row[gb*ROW_W+:ROW_W] = wq_row_reg[wq_head[gb*WQ_IDX_W+:WQ_IDX_W]];
-        bank_wr_data[gb*WORD_BITS+:WORD_BITS] = wq_data_reg[wq_head[gb*WQ_IDX_W+:WQ_IDX_W]];
-        bank_wr_be[gb*LANE_BYTES+:LANE_BYTES] = wq_be_reg[wq_head[gb*WQ_IDX_W+:WQ_IDX_W]];
+        wq_pop[gb] = filled & (~wq_valid_reg[head] | wq_drop[head] | head_write);
+        wq_push_go[gb] = wq_push[gb] & ~push_drop[gb];
+        restore_ready[gb] = ~wq_granted_reg[gb];
+
+        save_req[gb] = rst_n & head_valid & head_hold & ~restore_valid[gb] &
+            ~(kill_valid & kill_set[head_tag_field]);
+        save_tag[gb*TAG_W+:TAG_W] = head_tag_field;
+        save_row[gb*ROW_W+:ROW_W] = wq_row_reg[head];
+        save_group[gb*GRP_W+:GRP_W] = wq_group_reg[head*GRP_W+:GRP_W];
+        save_age[gb*TAG_W+:TAG_W] = head_tag_field - head_tag;
+
+        bank_wr_en[gb] = rst_n & (restore_take | head_write);
+        if (restore_take) begin
+          bank_wr_row[gb*ROW_W+:ROW_W] = restore_row[gb*ROW_W+:ROW_W];
+          bank_wr_data[gb*WORD_BITS+:WORD_BITS] = restore_data[gb*WORD_BITS+:WORD_BITS];
+          bank_wr_be[gb*LANE_BYTES+:LANE_BYTES] = restore_be[gb*LANE_BYTES+:LANE_BYTES];
+        end else begin
+          bank_wr_row[gb*ROW_W+:ROW_W] = wq_row_reg[head];
+          bank_wr_data[gb*WORD_BITS+:WORD_BITS] = wq_data_reg[head];
+          bank_wr_be[gb*LANE_BYTES+:LANE_BYTES] = wq_be_reg[head] &
+              ~({LANE_BYTES{wq_trim[head]}} & kill_be);
+        end
       end
     end
   endgenerate
@@ -374,46 +528,66 @@ module dvr_wrbuf #(
   // QUEUE NEXT STATE
   always @* begin : c_queue
     integer b;
-    wq_valid_next  = wq_valid_reg;
+    wq_valid_next  = wq_valid_reg & ~wq_drop;
+    wq_save_next   = wq_save_reg & ~wq_unsave;
     wq_rd_ptr_next = wq_rd_ptr_reg;
     wq_wr_ptr_next = wq_wr_ptr_reg;
     for (b = 0; b < BANKS; b = b + 1) begin
       if (wq_pop[b]) begin
         wq_valid_next[wq_head[b*WQ_IDX_W+:WQ_IDX_W]] = 1'b0;
+        wq_save_next[wq_head[b*WQ_IDX_W+:WQ_IDX_W]] = 1'b0;
         wq_rd_ptr_next[b*WQ_PTR_W+:WQ_PTR_W] = wq_rd_ptr_reg[b*WQ_PTR_W+:WQ_PTR_W] + 1'b1;
       end
-      if (wq_push[b]) begin
+      if (wq_push_go[b]) begin
         wq_valid_next[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]] = 1'b1;
+        wq_save_next[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]] = wq_push_save[b] & ~push_unsave[b];
         wq_wr_ptr_next[b*WQ_PTR_W+:WQ_PTR_W] = wq_wr_ptr_reg[b*WQ_PTR_W+:WQ_PTR_W] + 1'b1;
       end
       wq_count_next[b*WQ_CNT_W+:WQ_CNT_W] = wq_count_reg[b*WQ_CNT_W+:WQ_CNT_W] +
-          {{(WQ_CNT_W - 1) {1'b0}}, wq_push[b]} - {{(WQ_CNT_W - 1) {1'b0}}, wq_pop[b]};
+          {{(WQ_CNT_W - 1) {1'b0}}, wq_push_go[b]} - {{(WQ_CNT_W - 1) {1'b0}}, wq_pop[b]};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wq_valid_reg  <= {NQ{1'b0}};
-      wq_rd_ptr_reg <= {BANKS * WQ_PTR_W{1'b0}};
-      wq_wr_ptr_reg <= {BANKS * WQ_PTR_W{1'b0}};
-      wq_count_reg  <= {BANKS * WQ_CNT_W{1'b0}};
+      wq_valid_reg   <= {NQ{1'b0}};
+      wq_save_reg    <= {NQ{1'b0}};
+      wq_granted_reg <= {BANKS{1'b0}};
+      land_valid_reg <= {BANKS{1'b0}};
+      wq_rd_ptr_reg  <= {BANKS * WQ_PTR_W{1'b0}};
+      wq_wr_ptr_reg  <= {BANKS * WQ_PTR_W{1'b0}};
+      wq_count_reg   <= {BANKS * WQ_CNT_W{1'b0}};
     end else begin
-      wq_valid_reg  <= wq_valid_next;
-      wq_rd_ptr_reg <= wq_rd_ptr_next;
-      wq_wr_ptr_reg <= wq_wr_ptr_next;
-      wq_count_reg  <= wq_count_next;
+      wq_valid_reg   <= wq_valid_next;
+      wq_save_reg    <= wq_save_next;
+      wq_granted_reg <= save_grant;
+      land_valid_reg <= wq_granted_reg;
+      wq_rd_ptr_reg  <= wq_rd_ptr_next;
+      wq_wr_ptr_reg  <= wq_wr_ptr_next;
+      wq_count_reg   <= wq_count_next;
     end
   end
 
   // Queue payload, not reset
   always @(posedge clk) begin : s_queue_payload
     integer b;
+    integer e;
+    reg [WQ_IDX_W-1:0] tail;
+    for (e = 0; e < NQ; e = e + 1) begin
+      if (wq_trim[e]) begin
+        wq_be_reg[e] <= wq_be_reg[e] & ~kill_be;
+      end
+    end
     for (b = 0; b < BANKS; b = b + 1) begin
-      if (wq_push[b]) begin
-        wq_tag_reg[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]*TAG_W+:TAG_W] <= wq_push_tag[b*TAG_W+:TAG_W];
-        wq_row_reg[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]] <= wq_push_row[b*ROW_W+:ROW_W];
-        wq_be_reg[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]] <= wq_push_be[b*LANE_BYTES+:LANE_BYTES];
-        wq_data_reg[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]] <= wq_push_data[b*WORD_BITS+:WORD_BITS];
+      land_tag_reg[b*TAG_W+:TAG_W] <= save_tag[b*TAG_W+:TAG_W];
+      tail = wq_tail[b*WQ_IDX_W+:WQ_IDX_W];
+      if (wq_push_go[b]) begin
+        wq_tag_reg[tail*TAG_W+:TAG_W] <= wq_push_tag[b*TAG_W+:TAG_W];
+        wq_group_reg[tail*GRP_W+:GRP_W] <= wq_push_group[b*GRP_W+:GRP_W];
+        wq_row_reg[tail] <= wq_push_row[b*ROW_W+:ROW_W];
+        wq_be_reg[tail] <= wq_push_be[b*LANE_BYTES+:LANE_BYTES] &
+            ~({LANE_BYTES{push_trim[b]}} & kill_be);
+        wq_data_reg[tail] <= wq_push_data[b*WORD_BITS+:WORD_BITS];
       end
     end
   end
@@ -447,20 +621,23 @@ module dvr_wrbuf #(
 
   // TRANSFER BUFFER PUSH
   // Returns take the lowest free entry. The chain pushes only when tb_free
-  // is not zero, so a push into a full buffer is dropped.
+  // is not zero, so a push into a full buffer is dropped, and so is the
+  // return of a tag killed in the same cycle.
   wire [TB_DEPTH-1:0] tb_free_sel = ~tb_valid_reg & (tb_valid_reg + 1'b1);
-  wire [TB_DEPTH-1:0] tb_push_sel = tb_free_sel & {TB_DEPTH{ld_push}};
+  wire [TB_DEPTH-1:0] tb_push_sel = tb_free_sel & {TB_DEPTH{ld_push & ~ld_kill}};
 
   assign tb_alloc = tb_push_sel;
 
   always @* begin : c_buffer
     integer i;
     integer j;
-    tb_valid_next  = (tb_valid_reg & ~tb_leave) | tb_push_sel;
+    tb_valid_next = (tb_valid_reg & ~tb_leave & ~tb_drop) | tb_push_sel;
+    tb_save_next   = (tb_save_reg & ~tb_unsave & ~tb_push_sel) |
+        (tb_push_sel & {TB_DEPTH{ld_save & ~ld_unsave}});
 
     // A new entry comes after every entry held
     tb_before_next = tb_before_reg;
-    tb_ahead_next  = tb_ahead_reg;
+    tb_ahead_next = tb_ahead_reg;
     for (i = 0; i < TB_DEPTH; i = i + 1) begin
       if (tb_push_sel[i]) begin
         for (j = 0; j < TB_DEPTH; j = j + 1) begin
@@ -482,11 +659,13 @@ module dvr_wrbuf #(
   always @(posedge clk) begin
     if (!rst_n) begin
       tb_valid_reg  <= {TB_DEPTH{1'b0}};
+      tb_save_reg   <= {TB_DEPTH{1'b0}};
       tb_before_reg <= {TB_DEPTH * TB_DEPTH{1'b0}};
       tb_ahead_reg  <= {TB_DEPTH * TB_DEPTH{1'b0}};
       tb_free_reg   <= TB_EMPTY;
     end else begin
       tb_valid_reg  <= tb_valid_next;
+      tb_save_reg   <= tb_save_next;
       tb_before_reg <= tb_before_next;
       tb_ahead_reg  <= tb_ahead_next;
       tb_free_reg   <= tb_free_next;
@@ -497,13 +676,16 @@ module dvr_wrbuf #(
   always @(posedge clk) begin : s_buffer_payload
     integer i;
     for (i = 0; i < TB_DEPTH; i = i + 1) begin
+      if (tb_trim[i]) begin
+        tb_be_reg[i*LANE_BYTES+:LANE_BYTES] <= tb_be_reg[i*LANE_BYTES+:LANE_BYTES] & ~kill_be;
+      end
       if (tb_push_sel[i]) begin
         tb_tag_reg[i*TAG_W+:TAG_W] <= ld_tag;
         tb_group_reg[i*GRP_W+:GRP_W] <= ld_group;
         tb_last_reg[i] <= ld_last;
         tb_bank_reg[i*BANK_W+:BANK_W] <= ld_bank;
         tb_row_reg[i*ROW_W+:ROW_W] <= ld_row;
-        tb_be_reg[i*LANE_BYTES+:LANE_BYTES] <= ld_be;
+        tb_be_reg[i*LANE_BYTES+:LANE_BYTES] <= ld_be & ~({LANE_BYTES{ld_trim}} & kill_be);
         tb_data_reg[i*WORD_BITS+:WORD_BITS] <= ld_data;
       end
     end
@@ -512,12 +694,19 @@ module dvr_wrbuf #(
   assign tb_free = rst_n ? tb_free_reg : {TB_CNT_W{1'b0}};
 
   // TAGS HELD
+  // A save between its grant and its landing holds its tag as well.
   always @* begin : c_busy
+    integer b;
     integer e;
     integer i;
     integer t;
     tag_busy = {NSLOT{1'b0}};
     for (t = 0; t < NSLOT; t = t + 1) begin
+      for (b = 0; b < BANKS; b = b + 1) begin
+        if (land_valid_reg[b] && land_tag_reg[b*TAG_W+:TAG_W] == t[TAG_W-1:0]) begin
+          tag_busy[t] = 1'b1;
+        end
+      end
       for (e = 0; e < NQ; e = e + 1) begin
         if (wq_valid_reg[e] && wq_tag_reg[e*TAG_W+:TAG_W] == t[TAG_W-1:0]) begin
           tag_busy[t] = 1'b1;

@@ -162,6 +162,11 @@ module dvr_chaining_chk #(
     end
   end
 
+  // SAVES
+  // Every lane takes the same save decisions, so lane 0 stands for all
+  logic [BANKS-1:0] save_won;
+  assign save_won = g_lane[0].u_lane.save_win;
+
   // CLOSING ACCEPTS
   logic [NSLOT*NGRP-1:0] closing;
 
@@ -194,9 +199,10 @@ module dvr_chaining_chk #(
         rd_req[p] |-> int'(rd_bank[p*BANK_W+:BANK_W]) == req_bank[p]);
 
     // GRANT
+    // A save of an older tag, never an urgent one, can also take the bank
     a_rd_lost_bank :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_req[p] && !rd_grant[p] |-> |beaten_by[p*NR+:NR]);
+        rd_req[p] && !rd_grant[p] |-> |beaten_by[p*NR+:NR] || save_won[req_bank[p]]);
 
     a_rd_urgent_first :
     assert property (@(posedge clk) disable iff (!rst_n)

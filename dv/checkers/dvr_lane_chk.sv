@@ -26,7 +26,11 @@ module dvr_lane_chk #(
     bank_rd_en,
     bank_rd_row,
     bank_wr_en,
-    bank_wr_row
+    bank_wr_row,
+    kill_valid,
+    save_req,
+    save_win,
+    save_grant
 );
   `include "dvr_defs.vh"
 
@@ -50,6 +54,10 @@ module dvr_lane_chk #(
   input logic [BANKS*ROW_W-1:0] bank_rd_row;
   input logic [BANKS-1:0] bank_wr_en;
   input logic [BANKS*ROW_W-1:0] bank_wr_row;
+  input logic kill_valid;
+  input logic [BANKS-1:0] save_req;
+  input logic [BANKS-1:0] save_win;
+  input logic [BANKS-1:0] save_grant;
 
   // BANK ROWS
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -73,6 +81,16 @@ module dvr_lane_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_hit));
     a_wr_one_per_bank :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_hit));
+
+    // A granted save reads the row its head writes in the next cycle, so the
+    // read returns the old word. Only a kill in that cycle blocks the write.
+    a_save_won_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) save_grant[b] |-> save_req[b] && save_win[b]);
+    a_save_read_with_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        save_grant[b] |=> bank_rd_en[b] &&
+        bank_rd_row[b*ROW_W+:ROW_W] == bank_wr_row[b*ROW_W+:ROW_W] &&
+        (bank_wr_en[b] || kill_valid));
   end
 
   // GRANTS AND ACCEPTS

@@ -17,6 +17,10 @@ module dvr_rdarb_chk #(
     rd_row,
     rd_age,
     rd_grant,
+    save_req,
+    save_row,
+    save_age,
+    save_win,
     bank_rd_en,
     bank_rd_row,
     byp_row,
@@ -41,6 +45,10 @@ module dvr_rdarb_chk #(
   input logic [NR*ROW_W-1:0] rd_row;
   input logic [NR*TAG_W-1:0] rd_age;
   input logic [NR-1:0] rd_grant;
+  input logic [BANKS-1:0] save_req;
+  input logic [BANKS*ROW_W-1:0] save_row;
+  input logic [BANKS*TAG_W-1:0] save_age;
+  input logic [BANKS-1:0] save_win;
   input logic [BANKS-1:0] bank_rd_en;
   input logic [BANKS*ROW_W-1:0] bank_rd_row;
   input logic [BANKS*ROW_W-1:0] byp_row;
@@ -81,6 +89,8 @@ module dvr_rdarb_chk #(
 
   logic [BANK_W-1:0] port_bank[NR];
   logic [NR-1:0] rival_wins[NR];  // bit q: port q outranks p on p's bank
+  logic [NR-1:0] save_wins;  // a save of the port's bank outranks it
+  logic [BANKS-1:0] save_loses;  // a port request outranks the save
 
   always_comb begin
     for (int p = 0; p < NR; p++) begin
@@ -91,6 +101,18 @@ module dvr_rdarb_chk #(
         rival_wins[p][q] = q != p && rd_req[q] && port_bank[q] == port_bank[p] && wins_over(
             wait_cnt[q], wait_cnt[p], rd_age[q*TAG_W+:TAG_W], rd_age[p*TAG_W+:TAG_W], q, p);
       end
+      // A save is a request that never waited, after every port
+      save_wins[p] = save_req[port_bank[p]] && wins_over(
+          0, wait_cnt[p], save_age[port_bank[p]*TAG_W+:TAG_W], rd_age[p*TAG_W+:TAG_W], NR, p);
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      save_loses[b] = 1'b0;
+      for (int q = 0; q < NR; q++) begin
+        if (rd_req[q] && port_bank[q] == BANK_W'(b) &&
+            wins_over(wait_cnt[q], 0, rd_age[q*TAG_W+:TAG_W], save_age[b*TAG_W+:TAG_W], q, NR)) begin
+          save_loses[b] = 1'b1;
+        end
+      end
     end
   end
 
@@ -99,6 +121,7 @@ module dvr_rdarb_chk #(
   logic [NR-1:0] drop_pipe[RD_LATENCY];
   logic [NR*ERR_W-1:0] code_pipe[RD_LATENCY];
   logic [BANKS-1:0] bank_grant_d1;
+  logic [BANKS-1:0] save_win_d1;
   logic [BANKS*ROW_W-1:0] bank_row_d1;
 
   logic [BANKS-1:0] bank_grant;
@@ -115,8 +138,11 @@ module dvr_rdarb_chk #(
         bank_row[port_bank[p]*ROW_W+:ROW_W] = rd_row[p*ROW_W+:ROW_W];
       end
     end
+    for (int b = 0; b < BANKS; b++) begin
+      if (save_win[b]) bank_row[b*ROW_W+:ROW_W] = save_row[b*ROW_W+:ROW_W];
+    end
     for (int p = 0; p < NR; p++) begin
-      bank_taken[p] = bank_grant[port_bank[p]];
+      bank_taken[p] = bank_grant[port_bank[p]] || save_win[port_bank[p]];
     end
   end
 
@@ -128,6 +154,7 @@ module dvr_rdarb_chk #(
         code_pipe[s]  <= '0;
       end
       bank_grant_d1 <= '0;
+      save_win_d1   <= '0;
     end else begin
       grant_pipe[0] <= rd_grant;
       drop_pipe[0]  <= rd_drop & rd_grant;
@@ -138,6 +165,7 @@ module dvr_rdarb_chk #(
         code_pipe[s]  <= code_pipe[s-1];
       end
       bank_grant_d1 <= bank_grant;
+      save_win_d1   <= save_win;
     end
     bank_row_d1 <= bank_row;
   end
@@ -184,24 +212,39 @@ module dvr_rdarb_chk #(
 
     a_priority :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rd_grant[p] && rd_req[p] |-> rival_wins[p] == '0);
+        rd_grant[p] && rd_req[p] |-> rival_wins[p] == '0 && !save_wins[p]);
   end
 
   // PER-BANK RULES
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic [NR-1:0] bank_grants;
+    logic [NR-1:0] urgent_here;  // ports of this bank that have waited NR cycles
 
     always_comb begin
       for (int p = 0; p < NR; p++) begin
         bank_grants[p] = rd_grant[p] && rd_req[p] && port_bank[p] == b;
+        urgent_here[p] = port_bank[p] == b && wait_cnt[p] >= NR;
       end
     end
 
     a_one_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_grants));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0({bank_grants, save_win[b]}));
+
+    // SAVES
+    a_save_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) save_win[b] |-> save_req[b]);
+
+    a_save_priority :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        save_req[b] |-> save_win[b] == !save_loses[b]);
+
+    a_save_not_urgent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        save_win[b] |-> (rd_req & urgent_here) == '0);
 
     a_bank_read :
-    assert property (@(posedge clk) disable iff (!rst_n) bank_rd_en[b] == bank_grant_d1[b]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_rd_en[b] == (bank_grant_d1[b] || save_win_d1[b]));
 
     a_bank_row :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -30,7 +30,6 @@ module dvr_undo_chk #(
     restore_data,
     restore_be,
     restore_ready,
-    pend_hit,
     live_reg,
     pend_reg,
     entry_tag_reg,
@@ -41,6 +40,9 @@ module dvr_undo_chk #(
     open_reg,
     reserved_reg,
     room_reg,
+    read_valid_reg,
+    read_tag_reg,
+    read_group_reg,
     land_valid_reg,
     land_kill_reg,
     land_tag_reg,
@@ -84,7 +86,6 @@ module dvr_undo_chk #(
   input logic [BANKS*WORD_BITS-1:0] restore_data;
   input logic [BANKS*LANE_BYTES-1:0] restore_be;
   input logic [BANKS-1:0] restore_ready;
-  input logic [BANKS-1:0] pend_hit;
   input logic [UNDO_DEPTH-1:0] live_reg;
   input logic [UNDO_DEPTH-1:0] pend_reg;
   input logic [UNDO_DEPTH*TAG_W-1:0] entry_tag_reg;
@@ -95,6 +96,9 @@ module dvr_undo_chk #(
   input logic [NSLOT-1:0] open_reg;
   input logic [NSLOT*NSUB*UNDO_CNT_W-1:0] reserved_reg;
   input logic [NSUB*UNDO_CNT_W-1:0] room_reg;
+  input logic [NSUB-1:0] read_valid_reg;
+  input logic [NSUB*TAG_W-1:0] read_tag_reg;
+  input logic [NSUB*GRP_W-1:0] read_group_reg;
   input logic [NSUB-1:0] land_valid_reg;
   input logic [NSUB-1:0] land_kill_reg;
   input logic [NSUB*TAG_W-1:0] land_tag_reg;
@@ -122,7 +126,7 @@ module dvr_undo_chk #(
   // RESET
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> save_grant == '0 && restore_valid == '0 &&
-                   !rb_done && !reserve_fit && pend_hit == '0);
+                   !rb_done && !reserve_fit);
 
   // ENTRY STATE
   a_state_disjoint :
@@ -215,28 +219,34 @@ module dvr_undo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !land_twin);
 
   // NO SAVE LOST
-  // Every granted save lands in the next cycle, except a faulting tag's
-  // save of a group below the fault group. A save that lands live or
-  // pending finds a free entry, and a live one finds its reservation.
+  // Every granted save reads its bank in the next cycle and lands in the
+  // cycle after, except a faulting tag's save of a group below the fault
+  // group, which is dropped if the fault comes during the read. A save that
+  // lands live or pending finds a free entry, and a live one finds its
+  // reservation.
+  logic [NSUB-1:0] read_expected;
   logic [NSUB-1:0] land_expected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      read_expected <= '0;
       land_expected <= '0;
     end else begin
       for (int s = 0; s < NSUB; s++) begin
-        land_expected[s] <= 1'b0;
+        automatic logic [TAG_W-1:0] tag = read_tag_reg[s*TAG_W+:TAG_W];
+        read_expected[s] <= 1'b0;
         for (int h = 0; h < SHARE; h++) begin
-          automatic int b = h * NSUB + s;
-          automatic logic [TAG_W-1:0] tag = save_tag[b*TAG_W+:TAG_W];
-          if (save_grant[b] && !(kill_valid && kill_set[tag] && kill_fault && tag == kill_tag &&
-                                 save_group[b*GRP_W+:GRP_W] < kill_group)) begin
-            land_expected[s] <= 1'b1;
-          end
+          if (save_grant[h*NSUB+s]) read_expected[s] <= 1'b1;
         end
+        land_expected[s] <= read_valid_reg[s] && !(kill_valid && kill_set[tag] && kill_fault &&
+                                                   tag == kill_tag &&
+                                                   read_group_reg[s*GRP_W+:GRP_W] < kill_group);
       end
     end
   end
+
+  a_save_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_reg == read_expected);
 
   a_save_lands :
   assert property (@(posedge clk) disable iff (!rst_n) land_valid_reg == land_expected);
@@ -288,6 +298,10 @@ module dvr_undo_chk #(
 
     a_grant_no_restore :
     assert property (@(posedge clk) disable iff (!rst_n) save_grant[b] |-> !restore_valid[b]);
+
+    a_grant_not_killed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     save_grant[b] |-> !(kill_valid && kill_set[save_tag[b*TAG_W+:TAG_W]]));
 
     a_one_save_per_sublog :
     assert property (@(posedge clk) disable iff (!rst_n) grants <= 1);

@@ -41,7 +41,27 @@ module dvr_wrbuf_chk #(
     wq_push_be,
     wq_push_data,
     wq_pop,
-    tb_valid_reg
+    tb_valid_reg,
+    kill_valid,
+    kill_tag,
+    kill_fault,
+    kill_set,
+    kill_group,
+    kill_be,
+    save_req,
+    save_grant,
+    restore_valid,
+    restore_ready,
+    bank_wr_row,
+    bank_wr_be,
+    restore_row,
+    restore_be,
+    wq_head,
+    wq_save_reg,
+    wq_granted_reg,
+    wq_drop,
+    land_valid_reg,
+    land_tag_reg
 );
   `include "dvr_defs.vh"
 
@@ -85,6 +105,36 @@ module dvr_wrbuf_chk #(
   input logic [BANKS*WORD_BITS-1:0] wq_push_data;
   input logic [BANKS-1:0] wq_pop;
   input logic [TB_DEPTH-1:0] tb_valid_reg;
+  input logic kill_valid;
+  input logic [TAG_W-1:0] kill_tag;
+  input logic kill_fault;
+  input logic [NSLOT-1:0] kill_set;
+  input logic [GRP_W-1:0] kill_group;
+  input logic [LANE_BYTES-1:0] kill_be;
+  input logic [BANKS-1:0] save_req;
+  input logic [BANKS-1:0] save_grant;
+  input logic [BANKS-1:0] restore_valid;
+  input logic [BANKS-1:0] restore_ready;
+  input logic [BANKS*ROW_W-1:0] bank_wr_row;
+  input logic [BANKS*LANE_BYTES-1:0] bank_wr_be;
+  input logic [BANKS*ROW_W-1:0] restore_row;
+  input logic [BANKS*LANE_BYTES-1:0] restore_be;
+  input logic [BANKS*(BANK_W+$clog2(WQ_DEPTH))-1:0] wq_head;
+  input logic [NQ-1:0] wq_save_reg;
+  input logic [BANKS-1:0] wq_granted_reg;
+  input logic [NQ-1:0] wq_drop;
+  input logic [BANKS-1:0] land_valid_reg;
+  input logic [BANKS*TAG_W-1:0] land_tag_reg;
+
+  // A kill drops a tag of kill_set, except the faulting tag's groups up to
+  // kill_group, and a fault trims the faulting tag's kill_group entries
+  function automatic logic kill_drops(logic [TAG_W-1:0] tag, logic [GRP_W-1:0] group);
+    return kill_valid && kill_set[tag] && !(kill_fault && tag == kill_tag && group <= kill_group);
+  endfunction
+
+  function automatic logic kill_trims(logic [TAG_W-1:0] tag, logic [GRP_W-1:0] group);
+    return kill_valid && kill_fault && tag == kill_tag && group == kill_group;
+  endfunction
 
   // RESET
   a_reset_quiet :
@@ -96,12 +146,15 @@ module dvr_wrbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ld_push |-> tb_free != '0);
 
   a_alloc_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_push |-> $onehot(
+  assert property (@(posedge clk) disable iff (!rst_n) ld_push && !kill_drops(
+      ld_tag, ld_group
+  ) |-> $onehot(
       tb_alloc
   ) && (tb_alloc & tb_valid_reg) == '0);
 
   a_alloc_only_on_push :
-  assert property (@(posedge clk) disable iff (!rst_n) !ld_push |-> tb_alloc == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !ld_push || kill_drops(ld_tag, ld_group) |-> tb_alloc == '0);
 
   for (genvar p = 0; p < NW; p++) begin : g_port
     a_wr_accept_asked :
@@ -136,7 +189,8 @@ module dvr_wrbuf_chk #(
       arrivals <= 0;
     end else begin
       for (int i = 0; i < TB_DEPTH; i++) begin
-        if (tb_leave[i]) shadow_valid[i] <= 1'b0;
+        if (tb_leave[i] || kill_drops(shadow_tag[i], shadow_group[i])) shadow_valid[i] <= 1'b0;
+        if (kill_trims(shadow_tag[i], shadow_group[i])) shadow_be[i] <= shadow_be[i] & ~kill_be;
         if (tb_alloc[i]) begin
           shadow_valid[i] <= 1'b1;
           shadow_tag[i]   <= ld_tag;
@@ -144,7 +198,7 @@ module dvr_wrbuf_chk #(
           shadow_last[i]  <= ld_last;
           shadow_bank[i]  <= ld_bank;
           shadow_row[i]   <= ld_row;
-          shadow_be[i]    <= ld_be;
+          shadow_be[i]    <= ld_be & ~(kill_trims(ld_tag, ld_group) ? kill_be : '0);
           shadow_data[i]  <= ld_data;
           shadow_seq[i]   <= arrivals;
         end
@@ -215,6 +269,43 @@ module dvr_wrbuf_chk #(
 
     a_valid_within_count :
     assert property (@(posedge clk) disable iff (!rst_n) held <= count);
+
+    // SAVES AND RESTORES
+    logic [BANK_W+$clog2(WQ_DEPTH)-1:0] head;
+    logic head_valid;
+    logic head_waits;  // the head needs a save not yet granted
+    logic restore_take;
+
+    assign head = wq_head[b*(BANK_W+$clog2(WQ_DEPTH))+:BANK_W+$clog2(WQ_DEPTH)];
+    assign head_valid = count != 0 && wq_valid_reg[head];
+    assign head_waits = head_valid && wq_save_reg[head] && !wq_granted_reg[b] && !wq_drop[head];
+    assign restore_take = restore_valid[b] && restore_ready[b];
+
+    env_grant_asked :
+    assert property (@(posedge clk) disable iff (!rst_n) save_grant[b] |-> save_req[b]);
+
+    a_save_asked_by_head :
+    assert property (@(posedge clk) disable iff (!rst_n) save_req[b] |-> head_waits);
+
+    a_granted_head_writes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        save_grant[b] |=> wq_granted_reg[b] && head_valid && !restore_take &&
+        bank_wr_en[b] == !wq_drop[head] && wq_pop[b]);
+
+    a_waiting_head_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_waits |-> !wq_pop[b] && bank_wr_en[b] == restore_take);
+
+    a_restore_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        restore_take |-> bank_wr_en[b] && (!wq_pop[b] || !head_valid || wq_drop[head]) &&
+        bank_wr_row[b*ROW_W+:ROW_W] == restore_row[b*ROW_W+:ROW_W] &&
+        bank_wr_be[b*LANE_BYTES+:LANE_BYTES] == restore_be[b*LANE_BYTES+:LANE_BYTES]);
+
+    a_dropped_head_silent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count != 0 && (!wq_valid_reg[head] || wq_drop[head]) |->
+        wq_pop[b] && bank_wr_en[b] == restore_take);
 
     // A held return whose flag is set never waits behind a blocked one: its
     // bank takes a write whenever the queue has room.
@@ -324,6 +415,9 @@ module dvr_wrbuf_chk #(
     busy_expected = '0;
     for (int e = 0; e < NQ; e++) begin
       if (wq_valid_reg[e]) busy_expected[wq_tag_reg[e*TAG_W+:TAG_W]] = 1'b1;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      if (land_valid_reg[b]) busy_expected[land_tag_reg[b*TAG_W+:TAG_W]] = 1'b1;
     end
     for (int i = 0; i < TB_DEPTH; i++) begin
       if (shadow_valid[i]) busy_expected[shadow_tag[i]] = 1'b1;

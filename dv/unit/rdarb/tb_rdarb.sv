@@ -24,6 +24,7 @@ module tb #(
   localparam int HOT1_END = RANDOM_END + (HOT_END - RANDOM_END) / 3;
   localparam int HOT2_END = RANDOM_END + 2 * (HOT_END - RANDOM_END) / 3;
   localparam int BURST_END = 3 * RUN_CYCLES / 4;
+  localparam int SAVE_BURST_END = 4 * RUN_CYCLES / 5;
   localparam int BURST_PERIOD = 2 * NR + 4;
 
   localparam int PH_IDLE = 0;
@@ -32,6 +33,8 @@ module tb #(
   localparam int PH_HOT2 = 3;
   localparam int PH_HOT3 = 4;
   localparam int PH_BURST = 5;
+  localparam int PH_SAVE_BURST = 6;
+  localparam int PH_MIXED = 7;
 
   // Two resets in mid-traffic, in the hot and in the mixed phase
   localparam int RESET1_AT = RUN_CYCLES / 2;
@@ -62,6 +65,10 @@ module tb #(
   logic [NR*ROW_W-1:0] rd_row = '0;
   logic [NR*TAG_W-1:0] rd_age = '0;
   logic [NR-1:0] rd_grant;
+  logic [BANKS-1:0] save_req = '0;
+  logic [BANKS*ROW_W-1:0] save_row = '0;
+  logic [BANKS*TAG_W-1:0] save_age = '0;
+  logic [BANKS-1:0] save_win;
   logic [BANKS-1:0] bank_rd_en;
   logic [BANKS*ROW_W-1:0] bank_rd_row;
   logic [BANKS*WORD_BITS-1:0] bank_rd_data;
@@ -92,6 +99,10 @@ module tb #(
       .rd_row(rd_row),
       .rd_age(rd_age),
       .rd_grant(rd_grant),
+      .save_req(save_req),
+      .save_row(save_row),
+      .save_age(save_age),
+      .save_win(save_win),
       .bank_rd_en(bank_rd_en),
       .bank_rd_row(bank_rd_row),
       .bank_rd_data(bank_rd_data),
@@ -193,7 +204,21 @@ module tb #(
   int n_partial_overlay = 0;
   int n_reset_cycles = 0;
   int n_reset_inflight = 0;
+  int n_save_win = 0;
+  int n_save_beats_port = 0;
+  int n_save_loses_tie = 0;
+  int n_save_loses_urgent = 0;
+  int n_save_word = 0;
   int max_wait = 0;
+  int max_wait_saves = 0;
+  int phase_now = PH_IDLE;
+  bit saw_save[NR];  // a save took the port's bank while it waited
+
+  // Saves won one and two cycles ago, with the row and the word it held
+  logic [BANKS-1:0] save_won_d1 = '0;
+  logic [BANKS-1:0] save_won_d2 = '0;
+  logic [ROW_W-1:0] save_row_d1[BANKS];
+  logic [WORD_BITS-1:0] save_word_d2[BANKS];
 
   int wait_cycles[NR];
   logic stop_traffic = 1'b0;
@@ -225,7 +250,12 @@ module tb #(
         exp_valid[s] = '0;
         exp_drop[s]  = '0;
       end
-      for (int p = 0; p < NR; p++) wait_cycles[p] = 0;
+      for (int p = 0; p < NR; p++) begin
+        wait_cycles[p] = 0;
+        saw_save[p] = 1'b0;
+      end
+      save_won_d1 = '0;
+      save_won_d2 = '0;
     end else begin
       // responses due now
       for (int p = 0; p < NR; p++) begin
@@ -319,19 +349,85 @@ module tb #(
         end
       end
 
+      // saves: one more requester per bank, never urgent, losing every tie
+      for (int b = 0; b < BANKS; b++) begin
+        automatic bit port_won = 1'b0;
+        automatic bit port_ahead = 1'b0;
+        automatic bit port_urgent = 1'b0;
+        automatic bit port_tie = 1'b0;
+        for (int p = 0; p < NR; p++) begin
+          if (rd_req[p] && rd_bank[p*BANK_W+:BANK_W] == BANK_W'(b)) begin
+            if (rd_grant[p]) port_won = 1'b1;
+            if (wait_cycles[p] >= NR) port_urgent = 1'b1;
+            if (rd_age[p*TAG_W+:TAG_W] == save_age[b*TAG_W+:TAG_W]) port_tie = 1'b1;
+            if (wait_cycles[p] >= NR || rd_age[p*TAG_W+:TAG_W] <= save_age[b*TAG_W+:TAG_W]) begin
+              port_ahead = 1'b1;
+            end
+          end
+        end
+        if (save_win[b] && !save_req[b]) fail($sformatf("bank %0d save won without a request", b));
+        if (save_req[b] && save_win[b] == port_ahead) begin
+          fail($sformatf("bank %0d save won %0b, a port ahead of it %0b", b, save_win[b], port_ahead
+               ));
+        end
+        if (save_win[b] && port_won) fail($sformatf("bank %0d granted to a save and a port", b));
+        if (save_req[b] && !save_win[b] && !port_won) fail($sformatf("bank %0d left idle", b));
+        if (save_win[b]) begin
+          n_save_win++;
+          for (int p = 0; p < NR; p++) begin
+            if (rd_req[p] && rd_bank[p*BANK_W+:BANK_W] == BANK_W'(b)) n_save_beats_port++;
+          end
+        end
+        if (save_req[b] && port_urgent) n_save_loses_urgent++;
+        if (save_req[b] && port_tie && !port_urgent) n_save_loses_tie++;
+
+        // the save reads its row in the next cycle, the old word comes a cycle later
+        if (save_won_d2[b]) begin
+          n_save_word++;
+          if (bank_rd_data[b*WORD_BITS+:WORD_BITS] != save_word_d2[b]) begin
+            fail($sformatf(
+                 "bank %0d saved word %h, expected %h",
+                 b,
+                 bank_rd_data[b*WORD_BITS+:WORD_BITS],
+                 save_word_d2[b]
+                 ));
+          end
+        end
+        if (save_won_d1[b]) begin
+          if (!bank_rd_en[b] || bank_rd_row[b*ROW_W+:ROW_W] != save_row_d1[b]) begin
+            fail($sformatf("bank %0d save read of row %0d missing", b, save_row_d1[b]));
+          end
+          save_word_d2[b] = mem[b][save_row_d1[b]];
+        end
+        save_row_d1[b] = save_row[b*ROW_W+:ROW_W];
+      end
+      save_won_d2 = save_won_d1;
+      save_won_d1 = save_win;
+
       // fairness bound
       for (int p = 0; p < NR; p++) begin
         if (rd_req[p] && rd_grant[p]) begin
           if (wait_cycles[p] >= NR) n_urgent_grant++;
-          if (wait_cycles[p] > max_wait) max_wait = wait_cycles[p];
+          // Without a save in its way a port waits at most 2 x NR - 2 cycles
+          if (saw_save[p]) begin
+            if (wait_cycles[p] > max_wait_saves) max_wait_saves = wait_cycles[p];
+          end else begin
+            if (wait_cycles[p] > WAIT_BOUND - 2) begin
+              fail($sformatf("port %0d waited %0d cycles behind ports only", p, wait_cycles[p]));
+            end
+            if (wait_cycles[p] > max_wait) max_wait = wait_cycles[p];
+          end
           wait_cycles[p] = 0;
+          saw_save[p] = 1'b0;
         end else if (rd_req[p]) begin
           wait_cycles[p]++;
+          if (save_win[rd_bank[p*BANK_W+:BANK_W]]) saw_save[p] = 1'b1;
           if (wait_cycles[p] >= WAIT_BOUND) begin
             fail($sformatf("port %0d waited %0d cycles", p, wait_cycles[p]));
           end
         end else begin
           wait_cycles[p] = 0;
+          saw_save[p] = 1'b0;
         end
       end
     end
@@ -398,7 +494,40 @@ module tb #(
   //  burst    every port requests bank 0 in the same cycle, port 0 the oldest
   //           and re-requesting at once, the others the youngest, which is
   //           the longest wait the priority allows (2 x NR - 2)
-  //  mixed    as random, with the second reset
+  //  burst with saves
+  //           every port requests bank 0 at age 7 in the same cycle while a
+  //           save of age 0 asks for bank 0 in every cycle, so the last port
+  //           waits 2 x NR - 1 cycles
+  //  mixed    as random, with a save on every bank in every cycle and the
+  //           second reset
+  // Saves are drawn afresh every cycle.
+  always @(posedge clk) begin
+    if (stop_traffic || cycle < 3) phase_now <= PH_IDLE;
+    else if (cycle < RANDOM_END) phase_now <= PH_RANDOM;
+    else if (cycle < HOT1_END) phase_now <= PH_HOT1;
+    else if (cycle < HOT2_END) phase_now <= PH_HOT2;
+    else if (cycle < HOT_END) phase_now <= PH_HOT3;
+    else if (cycle < BURST_END) phase_now <= PH_BURST;
+    else if (cycle < SAVE_BURST_END) phase_now <= PH_SAVE_BURST;
+    else phase_now <= PH_MIXED;
+  end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic ask;
+      case (phase_now)
+        PH_RANDOM: ask = $urandom_range(99) < 30;
+        PH_HOT1, PH_HOT2, PH_HOT3: ask = $urandom_range(99) < 50;
+        PH_SAVE_BURST: ask = b == 0;
+        PH_MIXED: ask = 1'b1;
+        default: ask = 1'b0;
+      endcase
+      save_req[b] <= ask;
+      save_row[b*ROW_W+:ROW_W] <= ROW_W'(pick_row());
+      save_age[b*TAG_W+:TAG_W] <= (phase_now == PH_SAVE_BURST) ? 3'd0 : 3'($urandom);
+    end
+  end
+
   always @(posedge clk) begin
     for (int p = 0; p < NR; p++) begin
       logic busy;
@@ -408,19 +537,14 @@ module tb #(
 
       busy = (rd_req[p] || rd_drop[p]) && !(rst_n && rd_grant[p]);
       burst_pos = (cycle - HOT_END) % BURST_PERIOD;
-      if (stop_traffic || cycle < 3) phase = PH_IDLE;
-      else if (cycle < RANDOM_END) phase = PH_RANDOM;
-      else if (cycle < HOT1_END) phase = PH_HOT1;
-      else if (cycle < HOT2_END) phase = PH_HOT2;
-      else if (cycle < HOT_END) phase = PH_HOT3;
-      else if (cycle < BURST_END) phase = PH_BURST;
-      else phase = PH_RANDOM;
+      phase = (phase_now == PH_MIXED) ? PH_RANDOM : phase_now;
 
       case (phase)
-        PH_IDLE:   start = 1'b0;
-        PH_RANDOM: start = $urandom_range(99) < 55;
-        PH_BURST:  start = burst_pos == 0 || (p == 0 && burst_pos < BURST_PERIOD - 3);
-        default:   start = $urandom_range(99) < 75;
+        PH_IDLE:       start = 1'b0;
+        PH_RANDOM:     start = $urandom_range(99) < 55;
+        PH_BURST:      start = burst_pos == 0 || (p == 0 && burst_pos < BURST_PERIOD - 3);
+        PH_SAVE_BURST: start = burst_pos == 0;
+        default:       start = $urandom_range(99) < 75;
       endcase
 
       if (!busy) begin
@@ -454,6 +578,10 @@ module tb #(
             rd_bank[p*BANK_W+:BANK_W] <= '0;
             rd_age[p*TAG_W+:TAG_W] <= (p == 0) ? 3'd0 : 3'd7;
           end
+          PH_SAVE_BURST: begin
+            rd_bank[p*BANK_W+:BANK_W] <= '0;
+            rd_age[p*TAG_W+:TAG_W] <= 3'd7;
+          end
           default: begin
             rd_bank[p*BANK_W+:BANK_W] <= BANK_W'($urandom_range(BANKS - 1));
             rd_age[p*TAG_W+:TAG_W] <= 3'($urandom);
@@ -477,11 +605,19 @@ module tb #(
              n_drop_resp, n_urgent_grant, n_multi_urgent);
     $display("overlay reads %0d (partial %0d), reset cycles %0d, max wait %0d of bound %0d",
              n_overlay, n_partial_overlay, n_reset_cycles, max_wait, WAIT_BOUND);
+    $display("save wins %0d over %0d waiting ports, ties lost %0d, urgent losses %0d, words %0d",
+             n_save_win, n_save_beats_port, n_save_loses_tie, n_save_loses_urgent, n_save_word);
+    $display("max wait with saves at full rate %0d", max_wait_saves);
     if (n_resp < RUN_CYCLES) fail("too few responses checked");
     if (n_drop_resp < 100) fail("too few dropped requests checked");
     if (n_urgent_grant < 100) fail("too few urgent grants");
     if (n_multi_urgent < 100) fail("too few cycles with competing urgent requests");
     if (max_wait != WAIT_BOUND - 2) fail("the longest possible wait was not reached");
+    if (max_wait_saves != WAIT_BOUND - 1) fail("the longest wait behind saves was not reached");
+    if (n_save_win < 1000 || n_save_beats_port < 1000 || n_save_loses_tie < 100 ||
+        n_save_loses_urgent < 100 || n_save_word < 1000) begin
+      fail("too few save cases");
+    end
     if (n_partial_overlay < 100) fail("too few reads through a partial overlay");
     if (n_reset_inflight < 2) fail("no reset hit reads in flight");
     $display("PASS rdarb");

@@ -53,8 +53,6 @@ module tb #(
   logic [BANKS*WORD_BITS-1:0] restore_data;
   logic [BANKS*LANE_BYTES-1:0] restore_be;
   logic [BANKS-1:0] restore_ready;
-  logic [BANKS*ROW_W-1:0] pend_row;
-  logic [BANKS-1:0] pend_hit;
   logic [NSLOT-1:0] tag_held;
   logic perf_stall;
   logic perf_drain;
@@ -102,8 +100,6 @@ module tb #(
       .restore_data(restore_data),
       .restore_be(restore_be),
       .restore_ready(restore_ready),
-      .pend_row(pend_row),
-      .pend_hit(pend_hit),
       .tag_held(tag_held),
       .perf_stall(perf_stall),
       .perf_drain(perf_drain)
@@ -183,8 +179,9 @@ module tb #(
   change_t history[NWORD][$];  // accepted writes not yet permanent, in order
   write_t queue[BANKS][$];
   entry_t log_model[NSUB][$];
+  landing_t reading[NSUB];  // granted saves reading their banks
   landing_t landing[NSUB];
-  landing_t landing_next[NSUB];
+  bit head_granted[BANKS];  // the head's save was granted, it writes now
 
   // Scoreboard side
   bit slot_valid[NSLOT];
@@ -253,7 +250,8 @@ module tb #(
   int hit_partial = 0;
   int hit_skip = 0;
   int hit_kill_landing = 0;
-  int hit_kill_grant = 0;
+  int hit_kill_read = 0;
+  int hit_kill_refused = 0;
   int hit_crowd = 0;
   int hit_stall = 0;
   int hit_over = 0;
@@ -264,7 +262,6 @@ module tb #(
   int hit_issue_after_reset = 0;
   int hit_nonspec = 0;
   int hit_same_word = 0;
-  int hit_pend_lookup = 0;
   int hit_early_issue = 0;
 
   // STIMULUS KNOBS
@@ -528,6 +525,7 @@ module tb #(
 
   function automatic bit held_model(int tag);
     for (int s = 0; s < NSUB; s++) begin
+      if (reading[s].valid && reading[s].tag == tag) return 1'b1;
       if (landing[s].valid && landing[s].tag == tag) return 1'b1;
       foreach (log_model[s][k]) if (log_model[s][k].tag == tag) return 1'b1;
     end
@@ -700,8 +698,6 @@ module tb #(
     int issue_tag;
     bit slot_free;
     bit rollback_open;
-    int lookup_kind;
-    int sub;
     bit issue_ok;
     int write_tag[NW];
     int write_group[NW];
@@ -785,7 +781,7 @@ module tb #(
 
       for (int b = 0; b < BANKS; b++) begin
         busy[b] = $urandom_range(99) < busy_pct;
-        restore_ready[b] = !busy[b];
+        restore_ready[b] = !busy[b] && !head_granted[b];
         save_data[b*64+:64] = captured_valid[b] ? captured[b] : {$urandom, $urandom};
         captured_valid[b] = 1'b0;
       end
@@ -801,13 +797,19 @@ module tb #(
             if (live >= CROWD) crowded = 1'b1;
           end
         end
-        // Aim at the tag of a save landing now, or at an older one
+        // Aim at the tag of a save reading or landing now, or at an older one
         for (int s = 0; s < NSUB; s++) begin
           automatic int t = landing[s].tag;
+          automatic int u = reading[s].tag;
           automatic bit aim = chance(3 * kill_pct);
           if (aim && landing[s].valid && slot_valid[t] && slot_spec[t] && !slot_committed[t]) begin
             do_kill = 1'b1;
             kill_target = t;
+          end
+          aim = chance(3 * kill_pct);
+          if (aim && reading[s].valid && slot_valid[u] && slot_spec[u] && !slot_committed[u]) begin
+            do_kill = 1'b1;
+            kill_target = u;
           end
         end
         if (crowded || $urandom_range(99) < kill_pct) begin
@@ -927,27 +929,16 @@ module tb #(
       end
 
       // BANK WRITE PATH REQUESTS
+      // A head asks for its save until it is granted and writes in the next
+      // cycle. Some heads ask even in the cycle their tag is killed.
       for (int b = 0; b < BANKS; b++) begin
-        if (rst_n && queue[b].size() != 0 && queue[b][0].save && !busy[b]) begin
+        if (rst_n && queue[b].size() != 0 && queue[b][0].save && !busy[b] && !head_granted[b])
+        begin
           save_req[b] = 1'b1;
           save_tag[b*TAG_W+:TAG_W] = TAG_W'(queue[b][0].tag);
           save_row[b*ROW_W+:ROW_W] = ROW_W'(queue[b][0].row);
           save_group[b*GRP_W+:GRP_W] = GRP_W'(queue[b][0].group);
         end
-        lookup_kind = $urandom_range(2);
-        sub = sub_of(b);
-        case (lookup_kind)
-          0: pend_row[b*ROW_W+:ROW_W] = ROW_W'($urandom);
-          1: pend_row[b*ROW_W+:ROW_W] = queue[b].size() != 0 ? ROW_W'(queue[b][0].row) : '0;
-          default: begin
-            pend_row[b*ROW_W+:ROW_W] = ROW_W'($urandom);
-            foreach (log_model[sub][k]) begin
-              if (log_model[sub][k].bank == b && log_model[sub][k].pend) begin
-                pend_row[b*ROW_W+:ROW_W] = ROW_W'(log_model[sub][k].row);
-              end
-            end
-          end
-        endcase
       end
 
       #1;
@@ -978,7 +969,7 @@ module tb #(
 
       // OUTPUT CHECKS
       if (!rst_n) begin
-        if (save_grant !== '0 || restore_valid !== '0 || rb_done !== 1'b0 || pend_hit !== '0 ||
+        if (save_grant !== '0 || restore_valid !== '0 || rb_done !== 1'b0 ||
             reserve_fit !== 1'b0) begin
           fail("outputs not quiet in reset");
         end
@@ -1003,12 +994,6 @@ module tb #(
         end
         if (rb_done !== (cycle == rb_expect)) begin
           fail($sformatf("rb_done %b, expected in cycle %0d", rb_done, rb_expect));
-        end
-        for (int b = 0; b < BANKS; b++) begin
-          automatic bit hit = row_pending(b, int'(pend_row[b*ROW_W+:ROW_W]));
-          if (pend_hit[b] !== hit)
-            fail($sformatf("bank %0d pend_hit %b, model %b", b, pend_hit[b], hit));
-          if (hit) hit_pend_lookup++;
         end
         check_log();
         check_overwritten();
@@ -1060,6 +1045,7 @@ module tb #(
       end
 
       // Save grants: one per sub-log, taking turns, never on a pending row
+      // and never to a tag killed in this cycle
       for (int s = 0; s < NSUB; s++) begin
         automatic int eligible = 0;
         automatic int granted = 0;
@@ -1067,7 +1053,9 @@ module tb #(
         for (int h = 0; h < SHARE; h++) begin
           automatic int b = h * NSUB + s;
           automatic int row = int'(save_row[b*ROW_W+:ROW_W]);
-          automatic bit ok = save_req[b] && !restore_valid[b] && !row_pending(b, row);
+          automatic bit killed = do_kill && kill_set[save_tag[b*TAG_W+:TAG_W]];
+          automatic bit ok = save_req[b] && !restore_valid[b] && !row_pending(b, row) && !killed;
+          if (save_req[b] && killed) hit_kill_refused++;
           eligible += int'(ok);
           if (save_grant[b]) begin
             granted++;
@@ -1085,13 +1073,14 @@ module tb #(
         if (winner >= 0 && SHARE > 1) turn[s] = (winner + 1) % SHARE;
       end
 
-      // Queue heads: a restore goes first, a save waits for its grant
+      // Queue heads: a granted head writes, then a restore goes first, and a
+      // head that needs a save waits for its grant
       for (int b = 0; b < BANKS; b++) begin
         head_go[b] = 1'b0;
-        if (rst_n && queue[b].size() != 0 && !busy[b] && !restore_valid[b]) begin
-          if (queue[b][0].save) begin
-            head_go[b] = save_grant[b];
-          end else begin
+        if (rst_n && head_granted[b]) begin
+          head_go[b] = 1'b1;
+        end else if (rst_n && queue[b].size() != 0 && !busy[b] && !restore_valid[b]) begin
+          if (!queue[b][0].save) begin
             // A faulting tag's kept write may share a word with its own
             // restore, but never a byte
             head_go[b] = 1'b1;
@@ -1123,9 +1112,10 @@ module tb #(
       if (do_kill) begin
         for (int s = 0; s < NSUB; s++) begin
           if (landing[s].valid && kill_set[landing[s].tag]) hit_kill_landing++;
+          if (reading[s].valid && kill_set[reading[s].tag]) hit_kill_read++;
         end
         for (int b = 0; b < BANKS; b++) begin
-          if (save_grant[b] && kill_set[queue[b][0].tag]) hit_kill_grant++;
+          if (save_grant[b] && kill_set[queue[b][0].tag]) fail("save granted to a killed tag");
         end
       end
       if (after_reset && do_issue) hit_issue_after_reset++;
@@ -1143,11 +1133,15 @@ module tb #(
         expected_tag = 0;
         for (int s = 0; s < NSUB; s++) begin
           log_model[s].delete();
+          reading[s].valid = 1'b0;
           landing[s].valid = 1'b0;
           room[s] = SUB_DEPTH;
           turn[s] = 0;
         end
-        for (int b = 0; b < BANKS; b++) queue[b].delete();
+        for (int b = 0; b < BANKS; b++) begin
+          queue[b].delete();
+          head_granted[b] = 1'b0;
+        end
         for (int w = 0; w < NWORD; w++) begin
           history[w].delete();
           settled[w] = mem[bank_of(w)][row_of(w)];
@@ -1241,38 +1235,60 @@ module tb #(
         end
       end
 
-      // Saves granted now are on their way
-      for (int s = 0; s < NSUB; s++) landing[s].valid = 1'b0;
+      // Saves granted in the last cycle read the old word as their heads
+      // write, and land in the next cycle
+      for (int s = 0; s < NSUB; s++) begin
+        automatic landing_t r = reading[s];
+        automatic bit killed = do_kill && kill_set[r.tag];
+        automatic bit below = do_fault && r.tag == kill_target && r.group < fault_group;
+        landing[s].valid = 1'b0;
+        if (!r.valid) continue;
+        captured[r.bank] = mem[r.bank][r.row];
+        captured_valid[r.bank] = 1'b1;
+        if (slot_valid[r.tag] && slot_inst[r.tag] == r.inst) slot_overwritten[r.tag][r.group] = 1'b1;
+        if (killed && below) continue;
+        landing[s] = r;
+        landing[s].kill = killed;
+        landing[s].part = do_fault && r.tag == kill_target && r.group == fault_group;
+        landing[s].data = mem[r.bank][r.row];
+      end
+
+      // Saves granted now
+      for (int s = 0; s < NSUB; s++) reading[s].valid = 1'b0;
       for (int b = 0; b < BANKS; b++) begin
         if (grant_seen[b]) begin
           automatic int s = sub_of(b);
           automatic write_t q = queue[b][0];
-          automatic bit killed = do_kill && kill_set[q.tag];
-          automatic bit below = do_fault && q.tag == kill_target && q.group < fault_group;
-          captured[b] = mem[b][q.row];
-          captured_valid[b] = 1'b1;
-          if (slot_valid[q.tag] && slot_inst[q.tag] == q.inst)
-            slot_overwritten[q.tag][q.group] = 1'b1;
-          if (killed && below) continue;
-          landing[s].valid = 1'b1;
-          landing[s].kill  = killed;
-          landing[s].part  = do_fault && q.tag == kill_target && q.group == fault_group;
-          landing[s].tag   = q.tag;
-          landing[s].inst  = q.inst;
-          landing[s].bank  = b;
-          landing[s].row   = q.row;
-          landing[s].group = q.group;
-          landing[s].word  = q.word;
-          landing[s].data  = mem[b][q.row];
+          reading[s].valid = 1'b1;
+          reading[s].kill  = 1'b0;
+          reading[s].part  = 1'b0;
+          reading[s].tag   = q.tag;
+          reading[s].inst  = q.inst;
+          reading[s].bank  = b;
+          reading[s].row   = q.row;
+          reading[s].group = q.group;
+          reading[s].word  = q.word;
         end
       end
 
-      // Queue heads write their banks
+      // Queue heads write their banks. The write of a head killed in this
+      // cycle is blocked, and a faulting tag's head keeps the bytes below
+      // the fault.
       for (int b = 0; b < BANKS; b++) begin
         if (head_go[b]) begin
           automatic write_t q = queue[b].pop_front();
-          for (int y = 0; y < 8; y++) if (q.be[y]) mem[b][q.row][y*8+:8] = q.data[y*8+:8];
+          automatic logic [7:0] be = q.be;
+          if (do_kill && kill_set[q.tag] && q.inst == slot_inst[q.tag]) begin
+            if (do_fault && q.tag == kill_target) begin
+              if (q.group > fault_group) be = 8'h00;
+              if (q.group == fault_group) be &= ~fault_be;
+            end else begin
+              be = 8'h00;
+            end
+          end
+          for (int y = 0; y < 8; y++) if (be[y]) mem[b][q.row][y*8+:8] = q.data[y*8+:8];
         end
+        head_granted[b] = grant_seen[b];
       end
 
       // Accepted writes
@@ -1480,15 +1496,15 @@ module tb #(
              drain_max, restores_max_seen, drains_past_bound, "live / BANKS + 6");
     $display("saves %0d, dropped %0d, kills %0d, faults %0d, freed at fault %0d", hit_save_live,
              hit_save_drop, hit_kill, hit_fault, hit_fault_free);
-    $display("partial restores %0d, skipped bytes %0d, kill at landing %0d, kill at grant %0d",
-             hit_partial, hit_skip, hit_kill_landing, hit_kill_grant);
+    $display("partial restores %0d, skipped bytes %0d, kill at landing %0d, kill at read %0d",
+             hit_partial, hit_skip, hit_kill_landing, hit_kill_read);
+    $display("saves of killed tags refused %0d", hit_kill_refused);
     $display("crowded drains %0d, same word %0d, stalls %0d, refused %0d", hit_crowd,
              hit_same_word, hit_stall, hit_over);
     $display(
         "turns %0d, restore waits %0d, resets in rollback %0d, in drain %0d, issue after reset %0d",
         hit_turn, hit_restore_wait, hit_reset_rollback, hit_reset_drain, hit_issue_after_reset);
-    $display("non-speculative %0d, pending lookups %0d, issues in a drain %0d", hit_nonspec,
-             hit_pend_lookup, hit_early_issue);
+    $display("non-speculative %0d, issues in a drain %0d", hit_nonspec, hit_early_issue);
 
     // Every rule must have been exercised. With one-entry sub-logs, faults
     // find few live entries below the fault group and a drain is too short
@@ -1497,11 +1513,11 @@ module tb #(
         hit_fault < MIN_HITS || hit_fault_free < (SUB_DEPTH > 1 ? MIN_HITS : 3) ||
         hit_partial < MIN_HITS ||
         hit_skip < MIN_HITS && SUB_DEPTH > 1 || hit_kill_landing < MIN_HITS ||
-        hit_kill_grant < MIN_HITS || hit_crowd < MIN_HITS && CROWD > 1 ||
+        hit_kill_read < MIN_HITS || hit_kill_refused < MIN_HITS || hit_crowd < MIN_HITS && CROWD > 1 ||
         hit_same_word < MIN_HITS && SUB_DEPTH > 1 || hit_stall < MIN_HITS ||
         hit_over < MIN_HITS && NGRP / NSUB > SUB_DEPTH ||
         hit_restore_wait < MIN_HITS || hit_reset_rollback < 3 || hit_reset_drain < 3 ||
-        hit_issue_after_reset < 3 || hit_nonspec < MIN_HITS || hit_pend_lookup < MIN_HITS ||
+        hit_issue_after_reset < 3 || hit_nonspec < MIN_HITS ||
         hit_early_issue < MIN_HITS && SUB_DEPTH > 1) begin
       fail("a rule was not exercised enough");
     end

@@ -54,6 +54,28 @@ module tb #(
   logic [BANKS*ROW_W-1:0] byp_row;
   logic [BANKS*64-1:0] byp_data;
   logic [BANKS*8-1:0] byp_be;
+  logic [NW-1:0] wr_save;
+  logic [NW*GRP_W-1:0] wr_group;
+  logic ld_save;
+  logic cmt_valid;
+  logic [TAG_W-1:0] cmt_tag;
+  logic kill_valid;
+  logic [TAG_W-1:0] kill_tag;
+  logic kill_fault;
+  logic [NSLOT-1:0] kill_set;
+  logic [GRP_W-1:0] kill_group;
+  logic [7:0] kill_be;
+  logic [BANKS-1:0] save_req;
+  logic [BANKS*TAG_W-1:0] save_tag;
+  logic [BANKS*ROW_W-1:0] save_row;
+  logic [BANKS*GRP_W-1:0] save_group;
+  logic [BANKS*TAG_W-1:0] save_age;
+  logic [BANKS-1:0] save_grant;
+  logic [BANKS-1:0] restore_valid;
+  logic [BANKS*ROW_W-1:0] restore_row;
+  logic [BANKS*64-1:0] restore_data;
+  logic [BANKS*8-1:0] restore_be;
+  logic [BANKS-1:0] restore_ready;
 
   always #5 clk = ~clk;
 
@@ -101,30 +123,45 @@ module tb #(
       .bank_wr_be(bank_wr_be),
       .byp_row(byp_row),
       .byp_data(byp_data),
-      .byp_be(byp_be)
+      .byp_be(byp_be),
+      .wr_save(wr_save),
+      .wr_group(wr_group),
+      .ld_save(ld_save),
+      .cmt_valid(cmt_valid),
+      .cmt_tag(cmt_tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .kill_fault(kill_fault),
+      .kill_set(kill_set),
+      .kill_group(kill_group),
+      .kill_be(kill_be),
+      .save_req(save_req),
+      .save_tag(save_tag),
+      .save_row(save_row),
+      .save_group(save_group),
+      .save_age(save_age),
+      .save_grant(save_grant),
+      .restore_valid(restore_valid),
+      .restore_row(restore_row),
+      .restore_data(restore_data),
+      .restore_be(restore_be),
+      .restore_ready(restore_ready)
   );
-
-  // HEAD STALLS
-  // Heads never wait in this unit, so a queue holds at most one entry. The
-  // test holds heads back by forcing the pop, so that the queues fill and the
-  // room check and the multi-entry overlay are reached.
-  logic [BANKS-1:0] stall_mask;
-  logic [BANKS-1:0] stalled_pop;
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      stalled_pop[b] = u_dut.wq_count_reg[b*WQ_CNT_W+:WQ_CNT_W] != 0 && !stall_mask[b];
-    end
-  end
 
   // MODEL
   // Queue entries carry the return number of a load return, or -1 for a
   // write-port write, so that every return can be counted at its bank write.
+  // A dropped entry stays in its queue, dead, until it reaches the head.
+  // Heads are held back by restores offered to their banks and by saves
+  // that are not granted, so that the queues fill.
   typedef struct packed {
     logic [TAG_W-1:0] tag;
+    logic [GRP_W-1:0] group;
     logic [ROW_W-1:0] row;
     logic [7:0] be;
     logic [63:0] data;
+    logic save;
+    logic alive;
   } queue_entry_t;
 
   typedef struct packed {
@@ -135,7 +172,13 @@ module tb #(
     logic [ROW_W-1:0] row;
     logic [7:0] be;
     logic [63:0] data;
+    logic save;
   } buffer_entry_t;
+
+  bit granted[BANKS];  // the head's save was granted in the last cycle
+  bit landing[BANKS];  // a save granted two cycles ago lands now
+  logic [TAG_W-1:0] landing_tag[BANKS];
+  bit dropped[int];  // returns dropped by a kill
 
   queue_entry_t model_queue[BANKS][$];
   int model_queue_id[BANKS][$];
@@ -159,6 +202,19 @@ module tb #(
   endfunction
 
   // An entry may leave with its flag set and no earlier return of its group held
+  // Kill, fault and commit rules for an entry of tag and group
+  function automatic bit drops(input logic [TAG_W-1:0] tag, input logic [GRP_W-1:0] group);
+    return kill_valid && kill_set[tag] && !(kill_fault && tag == kill_tag && group <= kill_group);
+  endfunction
+
+  function automatic logic [7:0] trim(input logic [TAG_W-1:0] tag, input logic [GRP_W-1:0] group);
+    return (kill_valid && kill_fault && tag == kill_tag && group == kill_group) ? kill_be : 8'h00;
+  endfunction
+
+  function automatic bit unsaves(input logic [TAG_W-1:0] tag);
+    return kill_valid && kill_fault && tag == kill_tag || cmt_valid && tag == cmt_tag;
+  endfunction
+
   function automatic logic model_eligible(input int i);
     if (!model_valid[i] || !clear_q[i]) return 1'b0;
     for (int j = 0; j < TB_DEPTH; j++) begin
@@ -175,6 +231,10 @@ module tb #(
   int   block_pct;
   int   block_max;
   int   stall_pct;
+  int   save_pct;
+  int   grant_pct;
+  int   kill_pct;
+  int   commit_pct;
   int   reset_left;
   int   tag_span;
   int   group_span;
@@ -219,15 +279,23 @@ module tb #(
     end
     for (int b = 0; b < BANKS; b++) begin
       foreach (model_queue_id[b][k]) begin
-        if (model_queue_id[b][k] >= 0) held[model_queue_id[b][k]] = 1'b1;
+        if (model_queue_id[b][k] >= 0 && model_queue[b][k].alive) begin
+          held[model_queue_id[b][k]] = 1'b1;
+        end
       end
     end
     for (int id = first_live; id < delivered.size(); id++) begin
-      if (delivered[id] != (held.exists(id) ? 0 : 1)) begin
+      automatic bit gone = held.exists(id) || dropped.exists(id);
+      if (delivered[id] != (gone ? 0 : 1)) begin
         fail($sformatf(
-             "return %0d reached its bank %0d times, held %b", id, delivered[id], held.exists(id)));
+             "return %0d reached its bank %0d times, held %b, dropped %b",
+             id,
+             delivered[id],
+             held.exists(id),
+             dropped.exists(id)
+             ));
       end
-      if (!held.exists(id)) returns_checked++;
+      if (!gone) returns_checked++;
     end
   endtask
 
@@ -248,6 +316,16 @@ module tb #(
   int hit_buffer_full = 0;
   int hit_reset_busy = 0;
   int hit_stall = 0;
+  int hit_save_write = 0;
+  int hit_save_wait = 0;
+  int hit_commit_clear = 0;
+  int hit_kill_drop = 0;
+  int hit_kill_push = 0;
+  int hit_kill_head = 0;
+  int hit_fault_trim = 0;
+  int hit_restore = 0;
+  int hit_restore_held = 0;
+  int hit_busy_landing = 0;
 
   initial begin
     repeat (WATCHDOG) @(posedge clk);
@@ -260,24 +338,29 @@ module tb #(
     logic [TB_DEPTH-1:0] exp_leave;
     logic [TB_DEPTH-1:0] eligible;
     logic [BANKS-1:0] exp_pop;
+    logic [BANKS-1:0] exp_write;
+    logic [BANKS-1:0] exp_restore;
+    logic [BANKS-1:0] exp_save;
     logic [NSLOT-1:0] exp_busy;
     logic [63:0] exp_byp_data;
     logic [7:0] exp_byp_be;
     int nominee[BANKS];
     int alloc_index;
-    logic forced;
     int overrides;
 
     rst_n = 1'b0;
     head_tag = '0;
-    stall_mask = '0;
     clear_q = '0;
     model_valid = '0;
     first_live = 0;
-    forced = 1'b0;
     draining = 1'b0;
     phase_left = 0;
     reset_left = 3;
+    save_grant = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      granted[b] = 1'b0;
+      landing[b] = 1'b0;
+    end
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
@@ -293,6 +376,10 @@ module tb #(
         tag_span = $urandom_range(8, 1);
         group_span = $urandom_range(4, 1);
         stall_pct = $urandom_range(1) != 0 ? $urandom_range(90, 30) : 0;
+        save_pct = $urandom_range(1) != 0 ? $urandom_range(80, 10) : 0;
+        grant_pct = $urandom_range(100, 20);
+        kill_pct = $urandom_range(2) != 0 ? $urandom_range(4, 1) : 0;
+        commit_pct = $urandom_range(10, 0);
       end
       phase_left--;
 
@@ -300,14 +387,9 @@ module tb #(
       if (cycle == CYCLES - DRAIN_CYCLES) begin
         draining  = 1'b1;
         stall_pct = 0;
+        grant_pct = 100;
+        kill_pct  = 0;
         for (int i = 0; i < TB_DEPTH; i++) model_block[i] = 0;
-      end
-      if (stall_pct != 0 && !forced) begin
-        force u_dut.wq_pop = stalled_pop;
-        forced = 1'b1;
-      end else if (stall_pct == 0 && forced) begin
-        release u_dut.wq_pop;
-        forced = 1'b0;
       end
 
       // Reset in mid-traffic
@@ -317,8 +399,12 @@ module tb #(
       rst_n = reset_left == 0;
       if (reset_left != 0) reset_left--;
 
+      // Restores offered by the undo log, which hold the heads back
       for (int b = 0; b < BANKS; b++) begin
-        stall_mask[b] = $urandom_range(99) < stall_pct;
+        restore_valid[b] = rst_n && $urandom_range(99) < stall_pct;
+        restore_row[b*ROW_W+:ROW_W] = pick_row();
+        restore_be[b*8+:8] = 8'($urandom);
+        restore_data[b*64+:64] = {$urandom, $urandom};
       end
 
       // The oldest tag retires only when none of its returns is held
@@ -331,6 +417,16 @@ module tb #(
         if (!held) head_tag = head_tag + 1'b1;
       end
 
+      // Kill or fault of a tag and every younger one, and commits
+      kill_valid = rst_n && $urandom_range(99) < kill_pct;
+      kill_tag = head_tag + TAG_W'($urandom_range(tag_span - 1));
+      kill_fault = $urandom_range(1) != 0;
+      kill_group = GRP_W'($urandom_range(group_span - 1));
+      kill_be = 8'($urandom);
+      for (int t = 0; t < NSLOT; t++) kill_set[t] = rank(TAG_W'(t)) >= rank(kill_tag);
+      cmt_valid = rst_n && $urandom_range(99) < commit_pct;
+      cmt_tag = head_tag + TAG_W'($urandom_range(tag_span - 1));
+
       // Write ports
       for (int p = 0; p < NW; p++) begin
         wr_req[p] = !draining && $urandom_range(99) < wr_pct;
@@ -340,6 +436,8 @@ module tb #(
         wr_row[p*ROW_W+:ROW_W] = pick_row();
         wr_be[p*8+:8] = pick_be();
         wr_data[p*64+:64] = {$urandom, $urandom};
+        wr_group[p*GRP_W+:GRP_W] = GRP_W'($urandom_range(group_span - 1));
+        wr_save[p] = $urandom_range(99) < save_pct;
       end
 
       // Load returns, only into a free entry
@@ -351,6 +449,7 @@ module tb #(
       ld_row = pick_row();
       ld_be = pick_be();
       ld_data = {$urandom, $urandom};
+      ld_save = $urandom_range(99) < save_pct;
 
       for (int b = 0; b < BANKS; b++) begin
         byp_row[b*ROW_W+:ROW_W] = pick_row();
@@ -379,7 +478,8 @@ module tb #(
         end
       end
 
-      // Bank pick: lowest age, then lowest port, the buffer last
+      // Bank pick: lowest age, then lowest port, the buffer last. A dead
+      // entry still takes its room in the queue.
       exp_accept = '0;
       exp_take   = '0;
       exp_leave  = '0;
@@ -425,9 +525,24 @@ module tb #(
         end
       end
 
+      // Heads: a granted head writes, then a restore goes first; a head
+      // that needs a save asks for it and waits; a dead or dropped head
+      // leaves without a write
       for (int b = 0; b < BANKS; b++) begin
-        exp_pop[b] = model_queue[b].size() != 0 && !(forced && stall_mask[b]);
-        if (forced && stall_mask[b] && model_queue[b].size() != 0) hit_stall++;
+        automatic bit filled = model_queue[b].size() != 0;
+        automatic queue_entry_t h = filled ? model_queue[b][0] : '0;
+        automatic bit gone = filled && (!h.alive || drops(h.tag, h.group));
+        automatic bit waits = filled && h.alive && h.save && !granted[b];
+        exp_restore[b] = rst_n && restore_valid[b] && !granted[b];
+        exp_write[b] = rst_n && filled && !gone && !waits && !exp_restore[b];
+        exp_pop[b] = rst_n && filled && (gone || exp_write[b]);
+        exp_save[b] = rst_n && waits && !restore_valid[b] && !(kill_valid && kill_set[h.tag]);
+        if (granted[b] && filled && h.alive) hit_save_write++;
+        if (waits && exp_save[b]) hit_save_wait++;
+        if (filled && h.alive && drops(h.tag, h.group)) hit_kill_head++;
+        if (restore_valid[b] && granted[b] && rst_n) hit_restore_held++;
+        if (exp_restore[b]) hit_restore++;
+        if (exp_restore[b] && filled && h.alive && !gone) hit_stall++;
       end
 
       // Compare
@@ -460,9 +575,10 @@ module tb #(
         end
       end
 
-      // The load push names exactly one free entry
+      // The load push names exactly one free entry, unless its tag is
+      // killed in the same cycle
       alloc_index = -1;
-      if (ld_push) begin
+      if (ld_push && !drops(ld_tag, ld_group)) begin
         for (int i = 0; i < TB_DEPTH; i++) begin
           if (tb_alloc[i]) alloc_index = i;
         end
@@ -473,6 +589,7 @@ module tb #(
       end else if (tb_alloc !== '0) begin
         fail($sformatf("tb_alloc %b without a push", tb_alloc));
       end
+      if (ld_push && drops(ld_tag, ld_group)) hit_kill_push++;
 
       // Rules on what actually leaves, apart from the model's choice
       for (int i = 0; i < TB_DEPTH; i++) begin
@@ -507,9 +624,16 @@ module tb #(
         end
       end
 
+      // A tag is busy while a live entry or a save on its way holds it
       exp_busy = '0;
       for (int b = 0; b < BANKS; b++) begin
-        for (int k = 0; k < model_queue[b].size(); k++) exp_busy[model_queue[b][k].tag] = 1'b1;
+        for (int k = 0; k < model_queue[b].size(); k++) begin
+          if (model_queue[b][k].alive) exp_busy[model_queue[b][k].tag] = 1'b1;
+        end
+        if (landing[b]) begin
+          if (!exp_busy[landing_tag[b]]) hit_busy_landing++;
+          exp_busy[landing_tag[b]] = 1'b1;
+        end
       end
       for (int i = 0; i < TB_DEPTH; i++) begin
         if (model_valid[i]) exp_busy[model_entry[i].tag] = 1'b1;
@@ -517,21 +641,56 @@ module tb #(
       if (tag_busy !== exp_busy) fail($sformatf("tag_busy %b, model %b", tag_busy, exp_busy));
 
       for (int b = 0; b < BANKS; b++) begin
-        if (bank_wr_en[b] !== (exp_pop[b] && rst_n)) begin
-          fail($sformatf("bank %0d write enable %b, model %b", b, bank_wr_en[b], exp_pop[b]));
-        end else if (exp_pop[b] && rst_n &&
-                     (bank_wr_row[b*ROW_W+:ROW_W] !== model_queue[b][0].row ||
-                      bank_wr_be[b*8+:8] !== model_queue[b][0].be ||
-                      bank_wr_data[b*64+:64] !== model_queue[b][0].data)) begin
+        automatic queue_entry_t h = model_queue[b].size() != 0 ? model_queue[b][0] : '0;
+        automatic logic [7:0] head_be = h.be & ~trim(h.tag, h.group);
+        if (bank_wr_en[b] !== (exp_write[b] || exp_restore[b])) begin
+          fail($sformatf(
+               "bank %0d write enable %b, model head %b restore %b",
+               b,
+               bank_wr_en[b],
+               exp_write[b],
+               exp_restore[b]
+               ));
+        end else if (exp_restore[b] &&
+                     (bank_wr_row[b*ROW_W+:ROW_W] !== restore_row[b*ROW_W+:ROW_W] ||
+                      bank_wr_be[b*8+:8] !== restore_be[b*8+:8] ||
+                      bank_wr_data[b*64+:64] !== restore_data[b*64+:64])) begin
+          fail($sformatf("bank %0d restore write does not match the offer", b));
+        end else if (exp_write[b] &&
+                     (bank_wr_row[b*ROW_W+:ROW_W] !== h.row || bank_wr_be[b*8+:8] !== head_be ||
+                      bank_wr_data[b*64+:64] !== h.data)) begin
           fail($sformatf(
                "bank %0d write row %0d be %h data %h, model %0d %h %h",
                b,
                bank_wr_row[b*ROW_W+:ROW_W],
                bank_wr_be[b*8+:8],
                bank_wr_data[b*64+:64],
-               model_queue[b][0].row,
-               model_queue[b][0].be,
-               model_queue[b][0].data
+               h.row,
+               head_be,
+               h.data
+               ));
+        end
+        if (head_be != h.be && exp_write[b]) hit_fault_trim++;
+        if (restore_ready[b] !== !granted[b]) begin
+          fail($sformatf("bank %0d restore_ready %b after a grant %b", b, restore_ready[b],
+                         granted[b]));
+        end
+        if (save_req[b] !== exp_save[b]) begin
+          fail($sformatf("bank %0d save_req %b, model %b", b, save_req[b], exp_save[b]));
+        end else if (exp_save[b] &&
+                     (save_tag[b*TAG_W+:TAG_W] !== h.tag || save_row[b*ROW_W+:ROW_W] !== h.row ||
+                      save_group[b*GRP_W+:GRP_W] !== h.group ||
+                      save_age[b*TAG_W+:TAG_W] !== TAG_W'(h.tag - head_tag))) begin
+          fail($sformatf(
+               "bank %0d save tag %0d row %0d group %0d age %0d, model %0d %0d %0d",
+               b,
+               save_tag[b*TAG_W+:TAG_W],
+               save_row[b*ROW_W+:ROW_W],
+               save_group[b*GRP_W+:GRP_W],
+               save_age[b*TAG_W+:TAG_W],
+               h.tag,
+               h.row,
+               h.group
                ));
         end
 
@@ -539,7 +698,7 @@ module tb #(
         exp_byp_be = '0;
         overrides = 0;
         for (int k = 0; k < model_queue[b].size(); k++) begin
-          if (model_queue[b][k].row == byp_row[b*ROW_W+:ROW_W]) begin
+          if (model_queue[b][k].alive && model_queue[b][k].row == byp_row[b*ROW_W+:ROW_W]) begin
             if ((exp_byp_be & model_queue[b][k].be) != 0) overrides++;
             for (int y = 0; y < 8; y++) begin
               if (model_queue[b][k].be[y]) begin
@@ -561,6 +720,11 @@ module tb #(
                exp_byp_data
                ));
         end
+      end
+
+      // The undo log grants some of the saves asked for
+      for (int b = 0; b < BANKS; b++) begin
+        save_grant[b] = exp_save[b] && $urandom_range(99) < grant_pct;
       end
 
       // Coverage of the buffer order rules
@@ -589,32 +753,80 @@ module tb #(
         for (int b = 0; b < BANKS; b++) begin
           model_queue[b].delete();
           model_queue_id[b].delete();
+          granted[b] = 1'b0;
+          landing[b] = 1'b0;
         end
         model_valid = '0;
         clear_q <= '0;
         first_live = delivered.size();
       end else begin
         for (int b = 0; b < BANKS; b++) begin
+          landing[b] = granted[b];
+          if (model_queue[b].size() != 0) landing_tag[b] = model_queue[b][0].tag;
+          granted[b] = save_grant[b];
           if (exp_pop[b]) begin
-            int id;
-            void'(model_queue[b].pop_front());
-            id = model_queue_id[b].pop_front();
-            if (id >= 0) delivered[id]++;
+            automatic queue_entry_t h = model_queue[b].pop_front();
+            automatic int id = model_queue_id[b].pop_front();
+            if (id >= 0 && exp_write[b]) delivered[id]++;
+            if (id >= 0 && !exp_write[b]) dropped[id] = 1'b1;
           end
         end
+
+        // Kill, fault and commit on the queued entries
+        for (int b = 0; b < BANKS; b++) begin
+          foreach (model_queue[b][k]) begin
+            automatic queue_entry_t q = model_queue[b][k];
+            if (!q.alive) continue;
+            if (drops(q.tag, q.group)) begin
+              model_queue[b][k].alive = 1'b0;
+              if (model_queue_id[b][k] >= 0) dropped[model_queue_id[b][k]] = 1'b1;
+              hit_kill_drop++;
+            end
+            model_queue[b][k].be = q.be & ~trim(q.tag, q.group);
+            if (unsaves(q.tag)) begin
+              if (q.save && cmt_valid && q.tag == cmt_tag) hit_commit_clear++;
+              model_queue[b][k].save = 1'b0;
+            end
+          end
+        end
+
+        // Pushes, with the same rules
         for (int p = 0; p < NW; p++) begin
           if (exp_accept[p]) begin
-            model_queue[wr_bank[p*BANK_W+:BANK_W]].push_back('{wr_tag[p*TAG_W+:TAG_W],
-                                                             wr_row[p*ROW_W+:ROW_W], wr_be[p*8+:8],
-                                                             wr_data[p*64+:64]});
-            model_queue_id[wr_bank[p*BANK_W+:BANK_W]].push_back(-1);
+            automatic queue_entry_t q;
+            q.tag = wr_tag[p*TAG_W+:TAG_W];
+            q.group = wr_group[p*GRP_W+:GRP_W];
+            q.row = wr_row[p*ROW_W+:ROW_W];
+            q.be = wr_be[p*8+:8] & ~trim(q.tag, q.group);
+            q.data = wr_data[p*64+:64];
+            q.save = wr_save[p] && !unsaves(q.tag);
+            q.alive = 1'b1;
+            if (drops(q.tag, q.group)) begin
+              hit_kill_push++;
+            end else begin
+              model_queue[wr_bank[p*BANK_W+:BANK_W]].push_back(q);
+              model_queue_id[wr_bank[p*BANK_W+:BANK_W]].push_back(-1);
+            end
           end
         end
         for (int i = 0; i < TB_DEPTH; i++) begin
           if (exp_leave[i]) begin
-            model_queue[model_entry[i].bank].push_back('{model_entry[i].tag, model_entry[i].row,
-                                                       model_entry[i].be, model_entry[i].data});
-            model_queue_id[model_entry[i].bank].push_back(model_id[i]);
+            automatic buffer_entry_t e = model_entry[i];
+            automatic queue_entry_t q;
+            q.tag = e.tag;
+            q.group = e.group;
+            q.row = e.row;
+            q.be = e.be & ~trim(e.tag, e.group);
+            q.data = e.data;
+            q.save = e.save && !unsaves(e.tag);
+            q.alive = 1'b1;
+            if (drops(e.tag, e.group)) begin
+              dropped[model_id[i]] = 1'b1;
+              hit_kill_push++;
+            end else begin
+              model_queue[e.bank].push_back(q);
+              model_queue_id[e.bank].push_back(model_id[i]);
+            end
           end
         end
 
@@ -628,10 +840,21 @@ module tb #(
 
         for (int i = 0; i < TB_DEPTH; i++) begin
           if (exp_leave[i]) model_valid[i] = 1'b0;
+          if (model_valid[i]) begin
+            if (drops(model_entry[i].tag, model_entry[i].group)) begin
+              model_valid[i] = 1'b0;
+              dropped[model_id[i]] = 1'b1;
+              hit_kill_drop++;
+            end
+            model_entry[i].be &= ~trim(model_entry[i].tag, model_entry[i].group);
+            if (unsaves(model_entry[i].tag)) model_entry[i].save = 1'b0;
+          end
         end
         if (alloc_index >= 0) begin
           model_valid[alloc_index] = 1'b1;
-          model_entry[alloc_index] = '{ld_tag, ld_group, ld_last, ld_bank, ld_row, ld_be, ld_data};
+          model_entry[alloc_index] = '{ld_tag, ld_group, ld_last, ld_bank, ld_row,
+                                       ld_be & ~trim(ld_tag, ld_group), ld_data,
+                                       ld_save && !unsaves(ld_tag)};
           model_id[alloc_index] = delivered.size();
           model_block[alloc_index] = $urandom_range(99) < block_pct ? $urandom_range(block_max, 1) :
               0;
@@ -653,8 +876,13 @@ module tb #(
              hit_buffer_rank, hit_multi_leave, hit_pass_same_bank);
     $display("%0d in another bank, group wait %0d, tag order %0d, returns %0d (%0d delivered)",
              hit_pass_other_bank, hit_group_wait, hit_tag_order, delivered.size(), returns_checked);
-    $display("bypass merges %0d, full %0d, reset busy %0d, stall %0d", hit_bypass_merge,
-             hit_buffer_full, hit_reset_busy, hit_stall);
+    $display("bypass merges %0d, full %0d, reset busy %0d, heads held by restores %0d",
+             hit_bypass_merge, hit_buffer_full, hit_reset_busy, hit_stall);
+    $display("saved writes %0d, save waits %0d, commit clears %0d, restores %0d (held %0d)",
+             hit_save_write, hit_save_wait, hit_commit_clear, hit_restore, hit_restore_held);
+    $display("kill drops %0d, killed pushes %0d, killed heads %0d, trimmed writes %0d, %s %0d",
+             hit_kill_drop, hit_kill_push, hit_kill_head, hit_fault_trim, "busy by a landing",
+             hit_busy_landing);
 
     // Every rule must have been exercised
     if (hit_port_accept < MIN_HITS || hit_buffer_accept < MIN_HITS ||
@@ -664,7 +892,10 @@ module tb #(
         hit_group_wait < MIN_HITS || hit_tag_order < MIN_HITS ||
         hit_pass_same_bank < MIN_HITS || hit_pass_other_bank < MIN_HITS ||
         hit_multi_leave < MIN_HITS || hit_buffer_full < MIN_HITS || hit_reset_busy < 3 ||
-        hit_stall < MIN_HITS || returns_checked < MIN_HITS) begin
+        hit_stall < MIN_HITS || returns_checked < MIN_HITS || hit_save_write < MIN_HITS ||
+        hit_save_wait < MIN_HITS || hit_commit_clear < MIN_HITS || hit_kill_drop < MIN_HITS ||
+        hit_kill_push < MIN_HITS || hit_kill_head < MIN_HITS || hit_fault_trim < MIN_HITS ||
+        hit_restore < MIN_HITS || hit_restore_held < MIN_HITS || hit_busy_landing < MIN_HITS) begin
       fail("a rule was not exercised enough");
     end
     if (errors != 0) $fatal(1, "%0d mismatches", errors);

@@ -89,12 +89,29 @@ module dvr_chain #(
     tb_leave,
     tag_busy,
     head_tag,
+    wr_save,
+    ld_save,
+    cmt_valid,
+    cmt_tag,
+    kill_valid,
+    kill_tag,
+    kill_fault,
+    kill_set,
+    kill_group,
+    kill_be,
+    reserve_ask,
+    reserve_take,
+    reserve_tag,
+    reserve_need,
+    reserve_room,
+    rb_busy,
+    rb_done,
+    drain_busy,
+    tag_held,
     err_valid,
     err_code,
     err_tag,
-    perf_iss_undo_stall,
-    perf_rollback,
-    perf_drain
+    perf_iss_undo_stall
 );
   `include "dvr_defs.vh"
 
@@ -138,14 +155,11 @@ module dvr_chain #(
   // COMMIT, KILL AND ROLLBACK
   input s_cmt_valid;
   input [TAG_W-1:0] s_cmt_tag;
-  // Kill requests are not taken until the undo log is in place.
-  /* verilator lint_off UNUSEDSIGNAL */
   input s_kill_valid;
+  output s_kill_ready;
   input [TAG_W-1:0] s_kill_tag;
   input s_kill_fault;
   input [VL_W-1:0] s_kill_index;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output s_kill_ready;
   output m_rb_valid;
   output [TAG_W-1:0] m_rb_tag;
   output m_rb_fault;
@@ -202,23 +216,47 @@ module dvr_chain #(
   input [NSLOT-1:0] tag_busy;
   output [TAG_W-1:0] head_tag;
 
+  // SPECULATION, TO THE LANES
+  output [NW-1:0] wr_save;
+  output ld_save;
+  output cmt_valid;
+  output [TAG_W-1:0] cmt_tag;
+  output kill_valid;
+  output [TAG_W-1:0] kill_tag;
+  output kill_fault;
+  output [NSLOT-1:0] kill_set;
+  output [GRP_W-1:0] kill_group;
+  output [DBYTES-1:0] kill_be;
+  output reserve_ask;
+  output reserve_take;
+  output [TAG_W-1:0] reserve_tag;
+  output [NSUB*UNDO_CNT_W-1:0] reserve_need;
+
+  // SPECULATION, FROM LANE 0
+  input [NSUB*UNDO_CNT_W-1:0] reserve_room;
+  input rb_busy;
+  input rb_done;
+  input drain_busy;
+  input [NSLOT-1:0] tag_held;
+
   // STATUS
   output [NSRC-1:0] err_valid;
   output [NSRC*ERR_W-1:0] err_code;
   output [NSRC*TAG_W-1:0] err_tag;
   output perf_iss_undo_stall;
-  output perf_rollback;
-  output perf_drain;
 
   // SLOT STATE
   reg [NSLOT-1:0] valid_reg;
   reg [NSLOT-1:0] committed_reg;
-  // The undo log will read the speculative flag.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [NSLOT-1:0] spec_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [TAG_W-1:0] expected_reg;
   reg [TAG_W-1:0] head_reg;
+
+  // KILL AND ROLLBACK
+  wire kill_take;  // accepted kill or fault
+  wire kill_err;
+  wire [NSLOT-1:0] kill_free;  // T and every younger slot
+  wire write_hold;  // rollback in progress, writes wait
 
   // DESTINATIONS
   reg [NSLOT-1:0] vd_en_reg;
@@ -347,6 +385,7 @@ module dvr_chain #(
   wire iss_err_vl = (s_iss_vl > vlmax);
   wire iss_err_tag = (s_iss_tag != expected_reg);
   wire iss_err_nonspec = ~s_iss_spec & |uncommitted;
+  wire iss_err_undo;
   reg [ERR_W-1:0] iss_code;
 
   always @* begin
@@ -364,6 +403,8 @@ module dvr_chain #(
       iss_code = ERR_TAG;
     end else if (iss_err_nonspec) begin
       iss_code = ERR_NONSPEC;
+    end else if (iss_err_undo) begin
+      iss_code = ERR_UNDO;
     end else begin
       iss_code = ERR_NONE;
     end
@@ -640,7 +681,7 @@ module dvr_chain #(
 
       wire check = rst_n & wr_valid[gp];
 
-      assign wr_req[gp] = check & (code == ERR_NONE) & ~waw & ~war;
+      assign wr_req[gp] = check & (code == ERR_NONE) & ~waw & ~war & ~write_hold;
       assign wr_drop[gp] = check & (code != ERR_NONE);
       assign wr_age[gp*TAG_W+:TAG_W] = rank[tag*TAG_W+:TAG_W];
     end
@@ -726,6 +767,7 @@ module dvr_chain #(
 
   // TRANSFER BUFFER FLAGS
   wire [TB_DEPTH*WORD_W-1:0] tb_word;
+  wire [TB_DEPTH-1:0] tb_flag;
 
   dvr_tbflag #(
       .VLEN(VLEN),
@@ -755,8 +797,11 @@ module dvr_chain #(
       .op_ptr(op_ptr_reg),
       .op_hi(op_hi_reg),
       .tb_word(tb_word),
-      .tb_clear(tb_clear)
+      .tb_clear(tb_flag)
   );
+
+  // No buffer entry leaves while a rollback holds the writes.
+  assign tb_clear = tb_flag & {TB_DEPTH{~write_hold}};
 
   // READ READINESS
   // Every operand's next group is checked for RAW a cycle ahead, both for a
@@ -797,10 +842,11 @@ module dvr_chain #(
   );
 
   // COMMIT
-  wire [TAG_W-1:0] cmt_tag = s_cmt_tag;
-  wire cmt_oldest = uncommitted[cmt_tag] & ~|(uncommitted & older[cmt_tag*NSLOT+:NSLOT]);
-  wire cmt_ok = s_cmt_valid & cmt_oldest;
-  wire cmt_err = s_cmt_valid & ~cmt_oldest;
+  wire cmt_oldest = uncommitted[s_cmt_tag] & ~|(uncommitted & older[s_cmt_tag*NSLOT+:NSLOT]);
+  wire cmt_clash;
+  wire cmt_legal = s_cmt_valid & cmt_oldest;
+  wire cmt_ok = cmt_legal & ~cmt_clash;
+  wire cmt_err = s_cmt_valid & ~cmt_ok;
 
   // NEXT SLOT STATE
   reg [NSLOT-1:0] valid_next;
@@ -867,7 +913,7 @@ module dvr_chain #(
 
     // Commit
     if (cmt_ok) begin
-      committed_next[cmt_tag] = 1'b1;
+      committed_next[s_cmt_tag] = 1'b1;
     end
 
     // Read grants shift the operand's maps
@@ -933,6 +979,12 @@ module dvr_chain #(
         op_ready_next[fill_op] = ready_issue[o];
       end
     end
+
+    // Kill frees T and every younger slot and expects T next
+    if (kill_take) begin
+      valid_next = valid_next & ~kill_free;
+      expected_next = s_kill_tag;
+    end
   end
 
   // HEAD
@@ -973,13 +1025,19 @@ module dvr_chain #(
       err_code_next[SRC_COMMIT*ERR_W+:ERR_W] = ERR_COMMIT;
       err_tag_next[SRC_COMMIT*TAG_W+:TAG_W] = s_cmt_tag;
     end
-    if (ld_drop) begin
+    if (kill_err) begin
+      err_valid_next[SRC_KILL] = 1'b1;
+      err_code_next[SRC_KILL*ERR_W+:ERR_W] = ERR_KILL;
+      err_tag_next[SRC_KILL*TAG_W+:TAG_W] = s_kill_tag;
+    end
+    // Requests of a tag killed in the same cycle go without a report
+    if (ld_drop && !kill_free[ld_tag]) begin
       err_valid_next[SRC_LOAD] = 1'b1;
       err_code_next[SRC_LOAD*ERR_W+:ERR_W] = ld_code;
       err_tag_next[SRC_LOAD*TAG_W+:TAG_W] = ld_tag;
     end
     for (p = 0; p < NW; p = p + 1) begin
-      if (wr_drop[p]) begin
+      if (wr_drop[p] && !kill_free[wr_tag[p*TAG_W+:TAG_W]]) begin
         err_valid_next[SRC_WRITE+p] = 1'b1;
         err_code_next[(SRC_WRITE+p)*ERR_W+:ERR_W] = wr_code[p*ERR_W+:ERR_W];
         err_tag_next[(SRC_WRITE+p)*TAG_W+:TAG_W] = wr_tag[p*TAG_W+:TAG_W];
@@ -1040,23 +1098,95 @@ module dvr_chain #(
   end
 
   // OUTPUTS
-  assign s_iss_ready = rst_n & ~valid_reg[expected_reg];
-  assign head_tag = head_reg;
+  assign head_tag  = head_reg;
 
   // Reports of the cycle before a reset are dropped with the rest of the state.
   assign err_valid = err_valid_reg & {NSRC{rst_n}};
-  assign err_code = err_code_reg;
-  assign err_tag = err_tag_reg;
+  assign err_code  = err_code_reg;
+  assign err_tag   = err_tag_reg;
 
-  // KILL AND ROLLBACK
-  // Kills are refused until the undo log is in place.
-  assign s_kill_ready = 1'b0;
-  assign m_rb_valid = 1'b0;
-  assign m_rb_tag = {TAG_W{1'b0}};
-  assign m_rb_fault = 1'b0;
-  assign m_rb_vstart = {VL_W{1'b0}};
-  assign perf_iss_undo_stall = 1'b0;
-  assign perf_rollback = 1'b0;
-  assign perf_drain = 1'b0;
+  // SPECULATION
+  dvr_spec #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_spec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_iss_valid(s_iss_valid),
+      .s_iss_ready(s_iss_ready),
+      .s_iss_spec(s_iss_spec),
+      .s_iss_vsew(s_iss_vsew),
+      .s_iss_vlmul(s_iss_vlmul),
+      .s_iss_vill(s_iss_vill),
+      .s_iss_vl(s_iss_vl),
+      .s_iss_vd_en(s_iss_vd_en),
+      .s_iss_vd_reg(s_iss_vd_reg),
+      .s_iss_vd_eew(s_iss_vd_eew),
+      .s_iss_vd_elem0(s_iss_vd_elem0),
+      .iss_vd_lo(iss_vd_lo),
+      .iss_vd_hi(iss_vd_hi),
+      .iss_ok(iss_ok),
+      .iss_over(iss_err_undo),
+      .s_cmt_valid(s_cmt_valid),
+      .s_cmt_tag(s_cmt_tag),
+      .cmt_legal(cmt_legal),
+      .cmt_ok(cmt_ok),
+      .cmt_clash(cmt_clash),
+      .s_kill_valid(s_kill_valid),
+      .s_kill_ready(s_kill_ready),
+      .s_kill_tag(s_kill_tag),
+      .s_kill_fault(s_kill_fault),
+      .s_kill_index(s_kill_index),
+      .kill_take(kill_take),
+      .kill_err(kill_err),
+      .kill_free(kill_free),
+      .m_rb_valid(m_rb_valid),
+      .m_rb_tag(m_rb_tag),
+      .m_rb_fault(m_rb_fault),
+      .m_rb_vstart(m_rb_vstart),
+      .valid_reg(valid_reg),
+      .committed_reg(committed_reg),
+      .spec_reg(spec_reg),
+      .expected_reg(expected_reg),
+      .older(older),
+      .vd_eew_reg(vd_eew_reg),
+      .wr_tag(wr_tag),
+      .wr_group(wr_group),
+      .wr_be(wr_be),
+      .wr_req(wr_req),
+      .wr_accept(wr_accept),
+      .ld_tag(ld_tag),
+      .ld_group(ld_group),
+      .ld_be(ld_be),
+      .ld_push(ld_push),
+      .write_hold(write_hold),
+      .wr_save(wr_save),
+      .ld_save(ld_save),
+      .cmt_valid(cmt_valid),
+      .cmt_tag(cmt_tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .kill_fault(kill_fault),
+      .kill_set(kill_set),
+      .kill_group(kill_group),
+      .kill_be(kill_be),
+      .reserve_ask(reserve_ask),
+      .reserve_take(reserve_take),
+      .reserve_tag(reserve_tag),
+      .reserve_need(reserve_need),
+      .reserve_room(reserve_room),
+      .rb_busy(rb_busy),
+      .rb_done(rb_done),
+      .drain_busy(drain_busy),
+      .tag_held(tag_held),
+      .tag_busy(tag_busy),
+      .perf_iss_undo_stall(perf_iss_undo_stall)
+  );
 
 endmodule

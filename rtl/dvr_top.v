@@ -246,6 +246,20 @@ module dvr_top #(
   wire [NSLOT-1:0] ld_tag_ready;
   wire [TB_DEPTH-1:0] tb_clear;
   wire [TAG_W-1:0] head_tag;
+  wire [NW-1:0] wr_save;
+  wire ld_save;
+  wire cmt_valid;
+  wire [TAG_W-1:0] cmt_tag;
+  wire kill_valid;
+  wire [TAG_W-1:0] kill_tag;
+  wire kill_fault;
+  wire [NSLOT-1:0] kill_set;
+  wire [GRP_W-1:0] kill_group;
+  wire [DBYTES-1:0] kill_be;
+  wire reserve_ask;
+  wire reserve_take;
+  wire [TAG_W-1:0] reserve_tag;
+  wire [NSUB*UNDO_CNT_W-1:0] reserve_need;
 
   // LANE 0 TO SCOREBOARD
   wire [NR-1:0] rd_grant;
@@ -261,6 +275,12 @@ module dvr_top #(
   wire [TB_DEPTH-1:0] tb_last;
   wire [TB_DEPTH-1:0] tb_leave;
   wire [NSLOT-1:0] tag_busy;
+  wire [NSUB*UNDO_CNT_W-1:0] reserve_room;
+  wire rb_busy;
+  wire rb_done;
+  wire drain_busy;
+  wire [NSLOT-1:0] tag_held;
+  wire perf_drain;
 
   // PER-LANE DECISIONS
   // Lanes 1 and up repeat lane 0's decisions, which only the bound checker reads
@@ -278,6 +298,12 @@ module dvr_top #(
   wire [LANES*TB_DEPTH-1:0] lane_tb_last;
   wire [LANES*TB_DEPTH-1:0] lane_tb_leave;
   wire [LANES*NSLOT-1:0] lane_tag_busy;
+  wire [LANES*NSUB*UNDO_CNT_W-1:0] lane_reserve_room;
+  wire [LANES-1:0] lane_rb_busy;
+  wire [LANES-1:0] lane_rb_done;
+  wire [LANES-1:0] lane_drain_busy;
+  wire [LANES*NSLOT-1:0] lane_tag_held;
+  wire [LANES-1:0] lane_perf_drain;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_grant = lane_rd_grant[NR-1:0];
@@ -293,6 +319,12 @@ module dvr_top #(
   assign tb_last = lane_tb_last[TB_DEPTH-1:0];
   assign tb_leave = lane_tb_leave[TB_DEPTH-1:0];
   assign tag_busy = lane_tag_busy[NSLOT-1:0];
+  assign reserve_room = lane_reserve_room[NSUB*UNDO_CNT_W-1:0];
+  assign rb_busy = lane_rb_busy[0];
+  assign rb_done = lane_rb_done[0];
+  assign drain_busy = lane_drain_busy[0];
+  assign tag_held = lane_tag_held[NSLOT-1:0];
+  assign perf_drain = lane_perf_drain[0];
 
   // SCOREBOARD
   dvr_chain #(
@@ -382,12 +414,29 @@ module dvr_top #(
       .tb_leave(tb_leave),
       .tag_busy(tag_busy),
       .head_tag(head_tag),
+      .wr_save(wr_save),
+      .ld_save(ld_save),
+      .cmt_valid(cmt_valid),
+      .cmt_tag(cmt_tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .kill_fault(kill_fault),
+      .kill_set(kill_set),
+      .kill_group(kill_group),
+      .kill_be(kill_be),
+      .reserve_ask(reserve_ask),
+      .reserve_take(reserve_take),
+      .reserve_tag(reserve_tag),
+      .reserve_need(reserve_need),
+      .reserve_room(reserve_room),
+      .rb_busy(rb_busy),
+      .rb_done(rb_done),
+      .drain_busy(drain_busy),
+      .tag_held(tag_held),
       .err_valid(m_err_valid),
       .err_code(m_err_code),
       .err_tag(m_err_tag),
-      .perf_iss_undo_stall(m_perf_iss_undo_stall),
-      .perf_rollback(m_perf_rollback),
-      .perf_drain(m_perf_drain)
+      .perf_iss_undo_stall(m_perf_iss_undo_stall)
   );
 
   // LANES
@@ -456,7 +505,28 @@ module dvr_top #(
           .head_tag(head_tag),
           .tb_clear(tb_clear),
           .tb_leave(lane_tb_leave[l*TB_DEPTH+:TB_DEPTH]),
-          .tag_busy(lane_tag_busy[l*NSLOT+:NSLOT])
+          .tag_busy(lane_tag_busy[l*NSLOT+:NSLOT]),
+          .wr_save(wr_save),
+          .wr_group(s_wr_group),
+          .ld_save(ld_save),
+          .cmt_valid(cmt_valid),
+          .cmt_tag(cmt_tag),
+          .kill_valid(kill_valid),
+          .kill_tag(kill_tag),
+          .kill_fault(kill_fault),
+          .kill_set(kill_set),
+          .kill_group(kill_group),
+          .kill_be(kill_be[l*LANE_BYTES+:LANE_BYTES]),
+          .reserve_ask(reserve_ask),
+          .reserve_take(reserve_take),
+          .reserve_tag(reserve_tag),
+          .reserve_need(reserve_need),
+          .reserve_room(lane_reserve_room[l*NSUB*UNDO_CNT_W+:NSUB*UNDO_CNT_W]),
+          .rb_busy(lane_rb_busy[l]),
+          .rb_done(lane_rb_done[l]),
+          .drain_busy(lane_drain_busy[l]),
+          .tag_held(lane_tag_held[l*NSLOT+:NSLOT]),
+          .perf_drain(lane_perf_drain[l])
       );
     end
   endgenerate
@@ -476,6 +546,8 @@ module dvr_top #(
   assign m_perf_rd_grant = rd_req & rd_grant;
   assign m_perf_rd_conflict = rd_req & ~rd_grant;
   assign m_perf_rd_hazard = rd_hazard;
+  assign m_perf_rollback = rb_busy;
+  assign m_perf_drain = perf_drain;
 
   // CROSS-LANE PORT
   assign s_xl_ready = 1'b0;

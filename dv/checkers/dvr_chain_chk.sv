@@ -37,7 +37,18 @@ module dvr_chain_chk #(
     committed_reg,
     closed_reg,
     expected_reg,
-    head_reg
+    head_reg,
+    spec_reg,
+    s_kill_valid,
+    s_kill_ready,
+    s_kill_tag,
+    kill_take,
+    kill_free,
+    kill_valid,
+    kill_set,
+    write_hold,
+    wr_save,
+    ld_save
 );
 
   `include "dvr_defs.vh"
@@ -72,6 +83,17 @@ module dvr_chain_chk #(
   input logic [NSLOT*NGRP-1:0] closed_reg;
   input logic [TAG_W-1:0] expected_reg;
   input logic [TAG_W-1:0] head_reg;
+  input logic [NSLOT-1:0] spec_reg;
+  input logic s_kill_valid;
+  input logic s_kill_ready;
+  input logic [TAG_W-1:0] s_kill_tag;
+  input logic kill_take;
+  input logic [NSLOT-1:0] kill_free;
+  input logic kill_valid;
+  input logic [NSLOT-1:0] kill_set;
+  input logic write_hold;
+  input logic [NW-1:0] wr_save;
+  input logic ld_save;
 
   // SLOT WINDOW
   // Every slot in flight lies between head and the expected tag, and head
@@ -139,7 +161,7 @@ module dvr_chain_chk #(
 
   a_issue_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_iss_valid && s_iss_ready |=> expected_reg == $past(
+      s_iss_valid && s_iss_ready && !kill_take |=> expected_reg == $past(
       expected_reg
   ) + 1'b1 && valid_reg[$past(
       expected_reg
@@ -147,7 +169,7 @@ module dvr_chain_chk #(
 
   a_expected_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !(s_iss_valid && s_iss_ready) |=> expected_reg == $past(
+      rst_n && !(s_iss_valid && s_iss_ready) && !kill_take |=> expected_reg == $past(
       expected_reg
   ));
 
@@ -241,6 +263,57 @@ module dvr_chain_chk #(
     end
   end
 
+  // KILL
+  // A kill is taken only while none is recorded, frees T and every younger
+  // slot, and holds the writes and the buffer until the rollback ends.
+  a_no_issue_with_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) s_kill_valid |-> !s_iss_ready);
+
+  a_kill_ready_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> !s_kill_ready);
+
+  a_kill_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_take |-> s_kill_valid && s_kill_ready && valid_reg[s_kill_tag] &&
+      !committed_reg[s_kill_tag] && spec_reg[s_kill_tag] && kill_free[s_kill_tag]);
+
+  a_kill_expects_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_take |=> kill_valid && (expected_reg == $past(
+      s_kill_tag
+  )) && ((valid_reg & kill_set) == '0));
+
+  logic [NSLOT-1:0] not_older;
+
+  always_comb begin
+    for (int t = 0; t < NSLOT; t++) begin
+      not_older[t] = valid_reg[t] && (TAG_W'(t - head_reg) >= TAG_W'(s_kill_tag - head_reg));
+    end
+  end
+
+  a_kill_frees_younger :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_take |-> (kill_free & valid_reg) == not_older);
+
+  a_hold_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_hold |-> (wr_req == '0) && (tb_clear == '0));
+
+  a_hold_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> write_hold);
+
+  // SAVE FLAGS
+  for (genvar p = 0; p < NW; p++) begin : g_save
+    a_save_speculative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_save[p] |-> valid_reg[wr_tag[p*TAG_W+:TAG_W]] && spec_reg[wr_tag[p*TAG_W+:TAG_W]] &&
+        !committed_reg[wr_tag[p*TAG_W+:TAG_W]]);
+  end
+
+  a_ld_save_speculative :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_save |-> valid_reg[ld_tag] && spec_reg[ld_tag] && !committed_reg[ld_tag]);
+
   // SLOT LIFE
   for (genvar s = 0; s < NSLOT; s++) begin : g_slot
     a_closed_never_clears :
@@ -255,7 +328,7 @@ module dvr_chain_chk #(
     a_retire_committed :
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && valid_reg[s] ##1 !valid_reg[s] |-> $past(
-        committed_reg[s]
+        committed_reg[s] || kill_free[s]
     ));
 
     a_commit_holds :

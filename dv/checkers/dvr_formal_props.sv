@@ -27,6 +27,9 @@ module dvr_formal_props #(
     s_iss_vd_elem0,
     s_cmt_valid,
     s_cmt_tag,
+    kill_valid,
+    kill_tag,
+    kill_set,
     s_rd_ready,
     s_rd_tag,
     s_rd_opnd,
@@ -86,6 +89,9 @@ module dvr_formal_props #(
   input logic s_iss_vd_elem0;
   input logic s_cmt_valid;
   input logic [TAG_W-1:0] s_cmt_tag;
+  input logic kill_valid;  // accepted kill, one cycle after its handshake
+  input logic [TAG_W-1:0] kill_tag;
+  input logic [NSLOT-1:0] kill_set;
   input logic [NR-1:0] s_rd_ready;
   input logic [NR*TAG_W-1:0] s_rd_tag;
   input logic [NR*OPND_W-1:0] s_rd_opnd;
@@ -584,6 +590,14 @@ module dvr_formal_props #(
         op_next_q <= op_next_q + 1'b1;
       end
 
+      // The scoreboard frees the killed slots at the handshake, and the
+      // shadow follows when the kill reaches the lanes. No issue is taken
+      // in that cycle.
+      if (kill_valid) begin
+        inflight_q  <= inflight_q & ~retire & ~kill_set;
+        expected_q  <= kill_tag;
+      end
+
       // Watched queue write
       queued_q <= queued_q + hit_count - CNT_W'(bank_hit);
       if (write_pick) begin
@@ -727,7 +741,7 @@ module dvr_formal_props #(
   assert property (@(posedge clk) disable iff (!rst_n) !retire_bad);
   a_slots_match :
   assert property (@(posedge clk) disable iff (!rst_n)
-      expected_reg == expected_q && valid_reg == inflight_q &&
+      !kill_valid |-> expected_reg == expected_q && valid_reg == inflight_q &&
       (committed_reg & valid_reg) == (committed_q & inflight_q));
 
   // REACHED EVENTS

@@ -57,7 +57,12 @@ module dvr_top_chk #(
     m_err_valid,
     m_err_code,
     rd_drop,
-    tb_valid
+    tb_valid,
+    wr_accept,
+    tb_leave,
+    rb_busy,
+    drain_busy,
+    kill_valid
 );
   `include "dvr_defs.vh"
 
@@ -113,6 +118,11 @@ module dvr_top_chk #(
   input logic [NSRC*ERR_W-1:0] m_err_code;
   input logic [NR-1:0] rd_drop;
   input logic [TB_DEPTH-1:0] tb_valid;
+  input logic [NW-1:0] wr_accept;
+  input logic [TB_DEPTH-1:0] tb_leave;
+  input logic rb_busy;
+  input logic drain_busy;
+  input logic kill_valid;
 
   logic kill_taken;
   logic [NR-1:0] rd_taken;
@@ -219,6 +229,21 @@ module dvr_top_chk #(
         m_err_valid[s] |-> m_err_code[s*ERR_W+:ERR_W] != ERR_NONE);
   end
 
+  // ROLLBACK HOLDS
+  // From the cycle after an accepted kill to rollback done nothing is
+  // written, and neither a kill nor an issue is taken until the drain ends.
+  a_kill_holds_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_valid |-> (wr_accept == '0) && (tb_leave == '0) && !s_kill_ready && !s_iss_ready);
+
+  a_rollback_holds_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_busy |-> (wr_accept == '0) && (tb_leave == '0));
+
+  a_drain_holds_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_busy || drain_busy |-> !s_iss_ready && !s_kill_ready);
+
   // LANES AGREE
   // Every lane sees the same control inputs, so every decision must match lane 0
   for (genvar l = 1; l < LANES; l++) begin : g_agree
@@ -255,6 +280,21 @@ module dvr_top_chk #(
     a_tag_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
         g_lane[l].u_lane.tag_busy == g_lane[0].u_lane.tag_busy);
+    a_rb_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_lane[l].u_lane.rb_busy == g_lane[0].u_lane.rb_busy);
+    a_rb_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_lane[l].u_lane.rb_done == g_lane[0].u_lane.rb_done);
+    a_drain_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_lane[l].u_lane.drain_busy == g_lane[0].u_lane.drain_busy);
+    a_tag_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_lane[l].u_lane.tag_held == g_lane[0].u_lane.tag_held);
+    a_reserve_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        g_lane[l].u_lane.reserve_room == g_lane[0].u_lane.reserve_room);
   end
 
 endmodule

@@ -100,8 +100,25 @@ module tb #(
   logic [NSRC*ERR_W-1:0] err_code;
   logic [NSRC*TAG_W-1:0] err_tag;
   logic perf_iss_undo_stall;
-  logic perf_rollback;
-  logic perf_drain;
+  logic [NW-1:0] wr_save;
+  logic ld_save;
+  logic cmt_valid;
+  logic [TAG_W-1:0] cmt_tag;
+  logic kill_valid;
+  logic [TAG_W-1:0] kill_tag;
+  logic kill_fault;
+  logic [NSLOT-1:0] kill_set;
+  logic [GRP_W-1:0] kill_group;
+  logic [DBYTES-1:0] kill_be;
+  logic reserve_ask;
+  logic reserve_take;
+  logic [TAG_W-1:0] reserve_tag;
+  logic [NSUB*UNDO_CNT_W-1:0] reserve_need;
+  logic [NSUB*UNDO_CNT_W-1:0] reserve_room;
+  logic rb_busy;
+  logic rb_done;
+  logic drain_busy;
+  logic [NSLOT-1:0] tag_held;
 
   dvr_chain #(
       .VLEN(VLEN),
@@ -122,8 +139,11 @@ module tb #(
   int errors = 0;
   int cycle = 0;
 
+  string phase = "reset";
+
   task automatic fail(string msg);
-    $error("cycle %0d: %s", cycle, msg);
+    if (errors == 0) dump_slots();
+    $error("cycle %0d (%s): %s", cycle, phase, msg);
     errors++;
     if (errors >= MAX_ERRORS) $fatal(1, "FAIL tb_chain: %0d errors", errors);
   endtask
@@ -161,6 +181,31 @@ module tb #(
   int m_op_hi[NSLOT][NOPND];
   int m_op_ptr[NSLOT][NOPND];
 
+  bit m_spec[NSLOT];
+  bit m_touched[NSLOT][NGRP];  // group saved since issue
+
+  // Speculation state: a kill taken in the last cycle, the lane outputs
+  // expected from it and the rollback fields it latched
+  bit m_kill_rec;
+  bit e_kill_valid;
+  int e_kill_tag;
+  bit e_kill_fault;
+  logic [NSLOT-1:0] e_kill_set;
+  int e_kill_group;
+  logic [DBYTES-1:0] e_kill_be;
+  bit e_cmt_valid;
+  int e_cmt_tag;
+  int m_rb_tag_seen;
+  bit m_rb_fault_seen;
+  int m_rb_vstart_seen;
+  int res_bound[4];  // by log2 EMUL
+  bit m_res_take;  // reservation sent to the logs this cycle
+  int m_res_tag;
+  int m_res_need[NSUB];
+  bit e_res_take;  // and the one expected in the next cycle
+  int e_res_tag;
+  int e_res_need[NSUB];
+
   // Errors expected on the status port in the next cycle
   bit e_valid[NSRC];
   int e_code[NSRC];
@@ -188,8 +233,14 @@ module tb #(
     for (int s = 0; s < NSLOT; s++) begin
       m_valid[s] = 0;
       m_committed[s] = 0;
+      for (int g = 0; g < NGRP; g++) m_touched[s][g] = 0;
     end
-    m_expected = 0;
+    m_kill_rec   = 0;
+    m_res_take   = 0;
+    e_res_take   = 0;
+    e_kill_valid = 0;
+    e_cmt_valid  = 0;
+    m_expected   = 0;
     for (int n = 0; n < NSRC; n++) e_valid[n] = 0;
   endfunction
 
@@ -380,7 +431,98 @@ module tb #(
     if (!s_iss_spec) begin
       for (int s = 0; s < NSLOT; s++) if (m_valid[s] && !m_committed[s]) return ERR_NONSPEC;
     end
+    if (s_iss_spec && s_iss_vd_en) begin
+      int need[NSUB];
+      m_need(need);
+      foreach (need[n]) if (need[n] > SUB_DEPTH) return ERR_UNDO;
+    end
     return ERR_NONE;
+  endfunction
+
+  // Destination body groups of the offered issue per sub-log
+  function automatic void m_need(output int need[NSUB]);
+    int lo, hi, bank, row;
+    foreach (need[n]) need[n] = 0;
+    m_body(s_iss_vd_eew, s_iss_vd_elem0, 1, s_iss_vl, s_iss_vstart, lo, hi);
+    for (int g = lo; g < hi; g++) begin
+      m_map(s_iss_vd_reg, g, bank, row);
+      need[bank%NSUB]++;
+    end
+  endfunction
+
+  // Largest count one sub-log takes from a whole register group, over every
+  // aligned base register, capped at the sub-log depth
+  function automatic void m_res_bounds();
+    int bank, row, worst;
+    int count[NSUB];
+    for (int e = 0; e < 4; e++) begin
+      worst = 0;
+      for (int base = 0; base + (1 << e) <= NREGS; base += 1 << e) begin
+        foreach (count[n]) count[n] = 0;
+        for (int g = 0; g < (1 << e) * WPR; g++) begin
+          m_map(base, g, bank, row);
+          count[bank%NSUB]++;
+        end
+        foreach (count[n]) if (count[n] > worst) worst = count[n];
+      end
+      res_bound[e] = (worst > SUB_DEPTH) ? SUB_DEPTH : worst;
+    end
+  endfunction
+
+  // log2 EMUL of the offered destination, fractional and EEW 1 as 1, above 8 as 8
+  function automatic int m_emul_log();
+    int lmul_log, e;
+    if (s_iss_vill || s_iss_vsew > 3 || s_iss_vlmul == 4 || s_iss_vd_eew > 4) return 3;
+    if (s_iss_vd_elem0 || s_iss_vd_eew == 4) return 0;
+    lmul_log = (s_iss_vlmul < 4) ? int'(s_iss_vlmul) : int'(s_iss_vlmul) - 8;
+    // four-bit arithmetic as in the unit, which only reserved codes reach
+    e = (lmul_log + int'(s_iss_vd_eew[1:0]) - int'(s_iss_vsew)) & 15;
+    if (e >= 8) return 0;
+    if (e > 3) return 3;
+    return e;
+  endfunction
+
+  function automatic bit m_room_ok();
+    if (!(s_iss_spec && s_iss_vd_en)) return 1;
+    // a reservation on its way to the logs is not in their room yet
+    for (int n = 0; n < NSUB; n++) begin
+      if (reserve_room[n*UNDO_CNT_W+:UNDO_CNT_W] <
+          res_bound[m_emul_log()] + (m_res_take ? m_res_need[n] : 0))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // Issue ready without the reservation bound
+  function automatic bit m_iss_clear();
+    return rst_n && !s_kill_valid && !m_valid[m_expected] && !m_kill_rec && !rb_busy &&
+        !drain_busy && !tag_held[m_expected] && !tag_busy[m_expected];
+  endfunction
+
+  function automatic bit m_kill_ready();
+    return rst_n && !m_kill_rec && !rb_busy && !drain_busy;
+  endfunction
+
+  // Code of the kill now offered: 0 when taken
+  function automatic int m_kill_code();
+    int t;
+    t = s_kill_tag;
+    if (!m_valid[t] || m_committed[t] || !m_spec[t]) return ERR_KILL;
+    if (!s_kill_fault) return ERR_NONE;
+    // a legal commit of an older tag in the same cycle counts
+    for (int s = 0; s < NSLOT; s++) begin
+      if (m_valid[s] && !m_committed[s] && m_seq[s] < m_seq[t] &&
+          !(s_cmt_valid && s == s_cmt_tag && s == m_oldest_uncommitted()))
+        return ERR_KILL;
+    end
+    if (s_kill_index >= m_vl[t]) return ERR_KILL;
+    if (m_vd_eew[t] == 4 && s_kill_index % 8 != 0) return ERR_KILL;
+    return ERR_NONE;
+  endfunction
+
+  // Save flag of a write of tag t to group j with byte enables be
+  function automatic bit m_save(int t, int j, logic [DBYTES-1:0] be);
+    return m_valid[t] && m_spec[t] && !m_committed[t] && !m_touched[t][j] && be != '0;
   endfunction
 
   // REQUESTER AND LANE MODELS
@@ -406,8 +548,23 @@ module tb #(
   int alloc_index;
   bit b_clear_next[TB_DEPTH];  // tb_clear expected in the next cycle
 
+  // Undo log of lane 0, reduced to its status outputs
+  int lm_rb;  // cycles of rollback left
+  int lm_drain;  // restores left
+  logic [NSLOT-1:0] lm_held;
+  int lm_room[NSUB];
+  int room_force;  // every sub-log shows this room when not negative
+  bit lm_busy_force;  // tag_busy of the expected tag held high
+  bit room_random;  // sub-log rooms wander
+
   // Directed requests replace the random ones for one cycle
   bit random_on;
+  bit kill_on;
+  bit d_kill;
+  int d_kill_tag;
+  bit d_kill_fault;
+  int d_kill_index;
+  int last_kill_code;
   bit issue_on;
   bit inject_on;
   bit tb_hold;
@@ -457,12 +614,25 @@ module tb #(
   int cov_accept;
   int cov_order_checks;
   int last_progress;
+  int cov_kill;
+  int cov_fault;
+  int cov_kill_err;
+  int cov_kill_busy;
+  int cov_clash;
+  int cov_undo_stall;
+  int cov_err_undo;
+  int cov_save[5];  // saved, group already saved, committed, not speculative, no byte
+  int cov_killed_drop;
 
   function automatic void lane_reset();
     q_tag.delete();
     q_life.delete();
     for (int e = 0; e < TB_DEPTH; e++) b_valid[e] = 0;
     for (int p = 0; p < NR; p++) rd_hold[p] = 0;
+    lm_rb = 0;
+    lm_drain = 0;
+    lm_held = '0;
+    foreach (lm_room[n]) lm_room[n] = SUB_DEPTH;
   endfunction
 
   function automatic int tb_count();
@@ -495,6 +665,32 @@ module tb #(
       tb_tag[e*TAG_W+:TAG_W] = TAG_W'(b_tag[e]);
       tb_group[e*GRP_W+:GRP_W] = GRP_W'(b_group[e]);
       tb_last[e] = b_last[e];
+    end
+    if (lm_busy_force) tag_busy[m_expected] = 1'b1;
+
+    // Undo log status
+    rb_busy = lm_rb > 0;
+    rb_done = lm_rb == 1;
+    drain_busy = lm_drain > 0;
+    tag_held = lm_held;
+    for (int n = 0; n < NSUB; n++)
+    reserve_room[n*UNDO_CNT_W+:UNDO_CNT_W] = UNDO_CNT_W'(room_force >= 0 ? room_force : lm_room[n]);
+  endfunction
+
+  // The rollback runs RB_LATENCY cycles from kill_valid, then a random
+  // drain, and the rolled-back tags stay held for a while.
+  function automatic void undo_step();
+    if (lm_rb > 0) lm_rb--;
+    else if (lm_drain > 0) lm_drain--;
+    for (int t = 0; t < NSLOT; t++) if (lm_held[t] && lm_rb == 0 && chance(30)) lm_held[t] = 1'b0;
+    for (int n = 0; n < NSUB; n++) begin
+      if (room_random && chance(4)) lm_room[n] = $urandom_range(SUB_DEPTH);
+      else if (lm_room[n] < SUB_DEPTH && chance(20)) lm_room[n]++;
+    end
+    if (kill_valid) begin
+      lm_rb = RB_LATENCY;
+      lm_drain = chance(30) ? 0 : $urandom_range(1, 12);
+      lm_held = lm_held | kill_set;
     end
   endfunction
 
@@ -724,6 +920,30 @@ module tb #(
       end
     end
 
+    // KILL
+    s_kill_valid = 1'b0;
+    s_kill_fault = 1'b0;
+    s_kill_index = '0;
+    if (d_kill) begin
+      s_kill_valid = 1'b1;
+      s_kill_tag   = TAG_W'(d_kill_tag);
+      s_kill_fault = d_kill_fault;
+      s_kill_index = VL_W'(d_kill_index);
+    end else if (random_on && kill_on && chance(2)) begin
+      s_kill_valid = 1'b1;
+      t = $urandom_range(NSLOT - 1);
+      n = m_oldest_uncommitted();
+      if (chance(25) && n >= 0) begin
+        s_kill_tag   = TAG_W'(n);
+        s_kill_fault = 1'b1;
+        s_kill_index = VL_W'($urandom_range(m_vl[n] + 1));
+      end else begin
+        s_kill_tag   = TAG_W'(t);
+        s_kill_fault = chance(10);
+        s_kill_index = VL_W'($urandom_range(VLEN));
+      end
+    end
+
     // READS
     for (int p = 0; p < NR; p++) begin
       if (rd_hold[p] && !in_reset) continue;
@@ -916,25 +1136,126 @@ module tb #(
     end
   endtask
 
+  // SPECULATION OUTPUTS
+  bit last_wr_save [NW];
+  bit last_ld_save;
+
+  function automatic bit m_hold();
+    return m_kill_rec || rb_busy || rb_done;
+  endfunction
+
+  task automatic check_spec_outputs();
+    bit ask;
+    int code;
+    int need [NSUB];
+
+    // Kill handshake
+    if (s_kill_ready !== m_kill_ready())
+      fail($sformatf(
+           "s_kill_ready %b, model %b (kill %b rollback %b drain %b)",
+           s_kill_ready,
+           m_kill_ready(),
+           m_kill_rec,
+           rb_busy,
+           drain_busy
+           ));
+    last_kill_code = (s_kill_valid && s_kill_ready) ? m_kill_code() : -1;
+    if (s_kill_valid && !s_kill_ready) cov_kill_busy++;
+
+    // Commands of the last cycle to the lanes
+    if (kill_valid !== e_kill_valid)
+      fail($sformatf("kill_valid %b, model %b", kill_valid, e_kill_valid));
+    if (e_kill_valid && (kill_tag != e_kill_tag || kill_fault !== e_kill_fault ||
+                         kill_set !== e_kill_set))
+      fail($sformatf(
+           "kill tag %0d fault %b set %b, model %0d %b %b",
+           kill_tag,
+           kill_fault,
+           kill_set,
+           e_kill_tag,
+           e_kill_fault,
+           e_kill_set
+           ));
+    if (e_kill_valid && e_kill_fault && (kill_group != e_kill_group || kill_be !== e_kill_be))
+      fail($sformatf(
+           "fault group %0d be %h, model %0d %h", kill_group, kill_be, e_kill_group, e_kill_be));
+    if (!e_kill_valid && (kill_fault || kill_set != '0)) fail("kill fields active without a kill");
+    if (cmt_valid !== e_cmt_valid)
+      fail($sformatf("cmt_valid %b, model %b", cmt_valid, e_cmt_valid));
+    if (e_cmt_valid && cmt_tag != e_cmt_tag)
+      fail($sformatf("cmt_tag %0d, model %0d", cmt_tag, e_cmt_tag));
+
+    // Rollback done
+    if (m_rb_valid !== rb_done) fail($sformatf("m_rb_valid %b, rb_done %b", m_rb_valid, rb_done));
+    if (rb_done && (m_rb_tag != m_rb_tag_seen || m_rb_fault !== m_rb_fault_seen ||
+                    m_rb_vstart != m_rb_vstart_seen))
+      fail($sformatf(
+           "rollback tag %0d fault %b vstart %0d, model %0d %b %0d",
+           m_rb_tag,
+           m_rb_fault,
+           m_rb_vstart,
+           m_rb_tag_seen,
+           m_rb_fault_seen,
+           m_rb_vstart_seen
+           ));
+
+    // Reservations of the last cycle's issue
+    ask  = s_iss_valid && s_iss_spec && s_iss_vd_en;
+    code = m_issue_code();
+    if (reserve_ask !== ask) fail($sformatf("reserve_ask %b, model %b", reserve_ask, ask));
+    if (reserve_take !== m_res_take)
+      fail($sformatf("reserve_take %b, model %b", reserve_take, m_res_take));
+    if (m_res_take && reserve_tag != m_res_tag)
+      fail($sformatf("reserve_tag %0d, model %0d", reserve_tag, m_res_tag));
+    for (int n = 0; n < NSUB && m_res_take; n++) begin
+      if (reserve_need[n*UNDO_CNT_W+:UNDO_CNT_W] != m_res_need[n])
+        fail($sformatf(
+             "reserve_need[%0d] %0d, model %0d",
+             n,
+             reserve_need[n*UNDO_CNT_W+:UNDO_CNT_W],
+             m_res_need[n]
+             ));
+    end
+    e_res_take = ask && s_iss_ready && code == ERR_NONE;
+    e_res_tag  = m_expected;
+    m_need(need);
+    foreach (need[n]) e_res_need[n] = need[n];
+    if (perf_iss_undo_stall !== (ask && m_iss_clear() && !m_room_ok()))
+      fail($sformatf(
+           "perf_iss_undo_stall %b, model ask %b clear %b room %b",
+           perf_iss_undo_stall,
+           ask,
+           m_iss_clear(),
+           m_room_ok()
+           ));
+    if (perf_iss_undo_stall) cov_undo_stall++;
+
+    // Save flags, taken before this cycle's commit is applied
+    for (int p = 0; p < NW; p++) begin
+      last_wr_save[p] =
+          m_save(wr_tag[p*TAG_W+:TAG_W], wr_group[p*GRP_W+:GRP_W], wr_be[p*DBYTES+:DBYTES]);
+    end
+    last_ld_save = m_save(ld_tag, ld_group, ld_be);
+  endtask
+
   // CYCLE CHECK
   task automatic check_outputs();
     int t, o, j, n, code, bank, row, word;
     bit hazard;
     logic [NSLOT-1:0] ready;
 
-    if (s_kill_ready || m_rb_valid || perf_iss_undo_stall || perf_rollback || perf_drain)
-      fail("kill, rollback or undo output active");
-
     // TRANSFER BUFFER FLAGS, ONE CYCLE BEHIND
     for (int e = 0; e < TB_DEPTH; e++) begin
-      if (tb_clear[e] !== b_clear_next[e])
-        fail($sformatf("tb_clear[%0d] = %b, model %b", e, tb_clear[e], b_clear_next[e]));
+      if (tb_clear[e] !== (b_clear_next[e] && !m_hold()))
+        fail($sformatf(
+             "tb_clear[%0d] = %b, model %b hold %b", e, tb_clear[e], b_clear_next[e], m_hold()));
       if (tb_alloc[e])
-        b_clear_next[e] = rst_n && ld_push && m_valid[ld_tag] &&
-            !m_writer_open(ld_tag, m_vd_reg[ld_tag] * WPR + ld_group) &&
-            !m_reader_ahead(ld_tag, m_vd_reg[ld_tag] * WPR + ld_group);
-      else
-        b_clear_next[e] = rst_n && b_valid[e] && !tb_leave[e] && !b_blocked(e);
+        b_clear_next[e] = rst_n && ld_push && m_valid[ld_tag] && !m_writer_open(
+            ld_tag, m_vd_reg[ld_tag] * WPR + ld_group
+        ) && !m_reader_ahead(
+            ld_tag, m_vd_reg[ld_tag] * WPR + ld_group
+        );
+      else b_clear_next[e] = rst_n && b_valid[e] && !tb_leave[e] && !b_blocked(e);
       if (rst_n && b_valid[e] && b_blocked(e)) cov_blocked_entry++;
     end
 
@@ -956,15 +1277,27 @@ module tb #(
 
     if (!rst_n) begin
       if (s_iss_ready || rd_req != 0 || rd_drop != 0 || rd_hazard != 0 || wr_req != 0 || wr_drop != 0 ||
-          ld_push || ld_drop || ld_tag_ready != 0)
+          ld_push || ld_drop || ld_tag_ready != 0 || s_kill_ready || reserve_ask)
         fail("output active in reset");
+      last_kill_code = -1;
       return;
     end
 
+    check_spec_outputs();
+
     // ISSUE
-    if (s_iss_ready !== !m_valid[m_expected]) begin
+    if (s_iss_ready !== (m_iss_clear() && m_room_ok())) begin
       fail($sformatf(
-           "s_iss_ready %b, model slot %0d valid %b", s_iss_ready, m_expected, m_valid[m_expected]
+           "s_iss_ready %b, model slot %0d valid %b kill %b rollback %b drain %b held %b busy %b room %b",
+           s_iss_ready,
+           m_expected,
+           m_valid[m_expected],
+           m_kill_rec,
+           rb_busy,
+           drain_busy,
+           tag_held[m_expected],
+           tag_busy[m_expected],
+           m_room_ok()
            ));
     end
     if (head_tag != m_head()) fail($sformatf("head_tag %0d, model %0d", head_tag, m_head()));
@@ -1052,10 +1385,36 @@ module tb #(
       if (m_writer_open(t, word)) cov_waw++;
       else if (m_reader_ahead(t, word)) cov_war++;
       hazard = m_writer_open(t, word) || m_reader_ahead(t, word);
-      if (wr_req[p] !== !hazard) begin
+      if (wr_req[p] !== (!hazard && !m_hold())) begin
         fail($sformatf(
-             "write port %0d tag %0d group %0d: req %b, model hazard %b", p, t, j, wr_req[p], hazard
+             "write port %0d tag %0d group %0d: req %b, model hazard %b hold %b",
+             p,
+             t,
+             j,
+             wr_req[p],
+             hazard,
+             m_hold()
              ));
+      end
+      if (wr_save[p] !== m_save(t, j, wr_be[p*DBYTES+:DBYTES])) begin
+        fail($sformatf(
+             "write port %0d tag %0d group %0d be %h: save %b, model spec %b committed %b touched %b",
+             p,
+             t,
+             j,
+             wr_be[p*DBYTES+:DBYTES],
+             wr_save[p],
+             m_spec[t],
+             m_committed[t],
+             m_touched[t][j]
+             ));
+      end
+      if (wr_accept[p]) begin
+        if (wr_save[p]) cov_save[0]++;
+        else if (!m_spec[t]) cov_save[3]++;
+        else if (m_committed[t]) cov_save[2]++;
+        else if (m_touched[t][j]) cov_save[1]++;
+        else cov_save[4]++;
       end
       m_map(m_vd_reg[t], j, bank, row);
       if (wr_bank[p*BANK_W+:BANK_W] != bank || wr_row[p*ROW_W+:ROW_W] != row) begin
@@ -1119,6 +1478,9 @@ module tb #(
           fail($sformatf("load bank %0d row %0d, model %0d %0d", ld_bank, ld_row, bank, row));
         if (ld_be !== m_be(t, j, ld_elem_en))
           fail($sformatf("load be %h, model %h", ld_be, m_be(t, j, ld_elem_en)));
+        if (ld_push && ld_save !== m_save(t, j, ld_be))
+          fail($sformatf(
+               "load tag %0d group %0d: save %b, model %b", t, j, ld_save, m_save(t, j, ld_be)));
         if (tb_free == 1 && ld_push) cov_reserved++;
         if (!ready[t] && tb_free != 0) cov_held_back++;
       end
@@ -1151,6 +1513,9 @@ module tb #(
     m_vd_reg[t] = s_iss_vd_reg;
     m_vd_eew[t] = s_iss_vd_eew;
     m_vd_elem0[t] = s_iss_vd_elem0;
+    m_spec[t] = s_iss_spec;
+    for (int g = 0; g < NGRP; g++) m_touched[t][g] = 0;
+    if (code == ERR_UNDO) cov_err_undo++;
     m_vl[t] = s_iss_vl;
     m_vstart[t] = s_iss_vstart;
     m_body(s_iss_vd_eew, s_iss_vd_elem0, 1, s_iss_vl, s_iss_vstart, lo, hi);
@@ -1184,6 +1549,8 @@ module tb #(
 
   task automatic m_update();
     bit retire[NSLOT];
+    bit killed[NSLOT];
+    bit kill_take;
     int t, o, j, word, oldest;
 
     if (!rst_n) begin
@@ -1195,12 +1562,29 @@ module tb #(
     for (int s = 0; s < NSLOT; s++) retire[s] = m_valid[s] && m_complete(s);
     for (int n = 0; n < NSRC; n++) e_valid[n] = 0;
 
+    // Kill, decided on the state before this cycle's commit and issue
+    kill_take = last_kill_code == ERR_NONE;
+    for (int s = 0; s < NSLOT; s++) begin
+      killed[s] = kill_take && ((m_valid[s] && m_seq[s] >= m_seq[s_kill_tag]) ||
+                                (last_iss_fire && s == m_expected));
+    end
+    if (last_kill_code > 0) begin
+      e_valid[SRC_KILL] = 1;
+      e_code[SRC_KILL]  = last_kill_code;
+      e_tag[SRC_KILL]   = s_kill_tag;
+      cov_kill_err++;
+    end
+
     // Commit
+    e_cmt_valid = 0;
     if (s_cmt_valid) begin
       oldest = m_oldest_uncommitted();
-      if (oldest >= 0 && oldest == s_cmt_tag) begin
+      if (oldest >= 0 && oldest == s_cmt_tag && !(kill_take && s_cmt_tag == s_kill_tag)) begin
         m_committed[oldest] = 1;
+        e_cmt_valid = 1;
+        e_cmt_tag = oldest;
       end else begin
+        if (kill_take && s_cmt_tag == s_kill_tag) cov_clash++;
         e_valid[SRC_COMMIT] = 1;
         e_code[SRC_COMMIT]  = ERR_COMMIT;
         e_tag[SRC_COMMIT]   = s_cmt_tag;
@@ -1224,7 +1608,8 @@ module tb #(
 
     // Write accepts, checked against older writers and readers
     for (int p = 0; p < NW; p++) begin
-      if (last_wr_code[p] > 0) begin
+      if (last_wr_code[p] > 0 && killed[wr_tag[p*TAG_W+:TAG_W]]) cov_killed_drop++;
+      if (last_wr_code[p] > 0 && !killed[wr_tag[p*TAG_W+:TAG_W]]) begin
         e_valid[SRC_WRITE+p] = 1;
         e_code[SRC_WRITE+p]  = last_wr_code[p];
         e_tag[SRC_WRITE+p]   = wr_tag[p*TAG_W+:TAG_W];
@@ -1240,6 +1625,7 @@ module tb #(
       cov_be[m_vd_elem0[t]?5 : m_vd_eew[t]]++;
       if (g_left[t][j] > 1) g_left[t][j]--;
       if (wr_last[p]) m_closed[t][j] = 1;
+      if (last_wr_save[p]) m_touched[t][j] = 1;
       q_tag.push_back(t);
       q_life.push_back($urandom_range(1, 4));
     end
@@ -1257,7 +1643,7 @@ module tb #(
       b_valid[e] = 0;
     end
 
-    if (last_ld_code > 0) begin
+    if (last_ld_code > 0 && !killed[ld_tag]) begin
       e_valid[SRC_LOAD] = 1;
       e_code[SRC_LOAD]  = last_ld_code;
       e_tag[SRC_LOAD]   = ld_tag;
@@ -1267,6 +1653,7 @@ module tb #(
       j = ld_group;
       if (g_left[t][j] > 1) g_left[t][j]--;
       if (ld_last) m_ldlast[t][j] = 1;
+      if (last_ld_save) m_touched[t][j] = 1;
       if (alloc_index >= 0) begin
         b_valid[alloc_index] = 1;
         b_tag[alloc_index]   = t;
@@ -1275,6 +1662,17 @@ module tb #(
         b_bank[alloc_index]  = ld_bank;
         b_seq[alloc_index]   = b_seq_next++;
       end
+    end
+
+    // The lanes drop every queued write and return of the rolled-back tags
+    if (kill_valid) begin
+      for (int i = q_tag.size() - 1; i >= 0; i--) begin
+        if (kill_set[q_tag[i]]) begin
+          q_tag.delete(i);
+          q_life.delete(i);
+        end
+      end
+      for (int e = 0; e < TB_DEPTH; e++) if (b_valid[e] && kill_set[b_tag[e]]) b_valid[e] = 0;
     end
 
     // Write queue drain
@@ -1305,13 +1703,57 @@ module tb #(
       end
       m_issue_apply(last_iss_code);
     end
+
+    // Kill: T and every younger slot go, and T is expected next
+    e_kill_valid = kill_take;
+    if (kill_take) begin
+      t = s_kill_tag;
+      e_kill_tag = t;
+      e_kill_fault = s_kill_fault;
+      m_kill_fields(t, s_kill_index, e_kill_group, e_kill_be);
+      m_rb_tag_seen = t;
+      m_rb_fault_seen = s_kill_fault;
+      m_rb_vstart_seen = s_kill_fault ? int'(s_kill_index) : 0;
+      for (int s = 0; s < NSLOT; s++) begin
+        e_kill_set[s] = killed[s];
+        if (killed[s]) m_valid[s] = 0;
+      end
+      for (int p = 0; p < NR; p++)
+      if (rd_valid[p] && killed[rd_tag[p*TAG_W+:TAG_W]]) rd_hold[p] = 0;
+      m_expected = t;
+      if (s_kill_fault) cov_fault++;
+      else cov_kill++;
+      last_progress = cycle;
+    end
+    m_kill_rec = kill_take;
+    m_res_take = e_res_take;
+    m_res_tag  = e_res_tag;
+    foreach (m_res_need[n]) m_res_need[n] = e_res_need[n];
+    undo_step();
   endtask
+
+  // Group of T's destination that holds the faulting element and its bytes
+  // from that element up
+  function automatic void m_kill_fields(input int t, input int index, output int group,
+                                        output logic [DBYTES-1:0] be);
+    longint offset;
+    // reserved EEW codes, which only refused instructions carry, count by their low bits
+    offset = (m_vd_eew[t] == 4) ? index / 8 : longint'(index) * (1 << (m_vd_eew[t] % 4));
+    be = '0;
+    if (offset / DBYTES >= NGRP) begin
+      group = NGRP - 1;
+    end else begin
+      group = offset / DBYTES;
+      for (int k = 0; k < DBYTES; k++) be[k] = k >= offset % DBYTES;
+    end
+  endfunction
 
   // CYCLE
   task automatic clear_directed();
-    d_iss = 0;
-    d_cmt = 0;
-    d_ld  = 0;
+    d_kill = 0;
+    d_iss  = 0;
+    d_cmt  = 0;
+    d_ld   = 0;
     for (int p = 0; p < NR; p++) d_rd[p] = 0;
     for (int p = 0; p < NW; p++) d_wr[p] = 0;
   endtask
@@ -1448,6 +1890,8 @@ module tb #(
   endtask
 
   function automatic void dump_slots();
+    $display("unit: valid %b committed %b expected %0d; model expected %0d", u_dut.valid_reg,
+             u_dut.committed_reg, u_dut.expected_reg, m_expected);
     for (int t = 0; t < NSLOT; t++) begin
       if (!m_valid[t]) continue;
       $display("slot %0d seq %0d committed %0d load %0d dest %0d v%0d [%0d,%0d) busy %0d", t,
@@ -1493,6 +1937,7 @@ module tb #(
   // DIRECTED TESTS
   task automatic directed_issue_checks();
     int e, vlmax8, t;
+    phase = "issue";
     // vill and reserved vtype codes
     set_desc(m_expected, 1, 0, 0, 1, 0, 1);
     s_iss_vill = 1'b1;
@@ -1609,6 +2054,7 @@ module tb #(
 
   task automatic directed_protocol_checks();
     int a, b, l, next;
+    phase = "protocol";
     // a: vs1 v4 read, vs2 v5 cross-lane, vd v6 through the write ports
     a = m_expected;
     set_desc(a, 1, 0, 0, VLEN / 8, 0, 1);
@@ -1680,6 +2126,7 @@ module tb #(
   // entry while an older open load needs the last one
   task automatic directed_buffer_checks();
     int r, l1, l2, g, wait_cycles;
+    phase = "buffer";
     // r reads v8 to v15 and writes nothing
     r = m_expected;
     set_desc(r, 1, 0, 3, VLEN, 0, 1);
@@ -1741,6 +2188,180 @@ module tb #(
     drain("buffer checks");
   endtask
 
+  // Kill or fault offered until taken, then one more cycle so that its
+  // commands to the lanes are checked
+  task automatic do_kill(int t, bit fault, int index, int code, string what);
+    int tries = 0;
+    do begin
+      d_kill = 1;
+      d_kill_tag = t;
+      d_kill_fault = fault;
+      d_kill_index = index;
+      step();
+      tries++;
+    end while (last_kill_code < 0 && tries < 50);
+    if (last_kill_code != code)
+      fail($sformatf("%s: kill code %0d, expected %0d", what, last_kill_code, code));
+    step();
+    if (!err_valid[SRC_KILL] && code != ERR_NONE) fail({what, ": kill error not reported"});
+  endtask
+
+  task automatic wait_rollback();
+    int n = 0;
+    while ((m_kill_rec || lm_rb > 0 || lm_drain > 0) && n < 100) begin
+      step();
+      n++;
+    end
+  endtask
+
+  // One speculative LMUL 1 instruction writing vd at EEW 8, kept uncommitted
+  task automatic spec_writer(output int t, input int vd, input bit spec);
+    t = m_expected;
+    set_desc(t, spec, 0, 0, VLEN / 8, 0, 1);
+    set_dest(vd, 0, 0);
+    expect_issue(ERR_NONE, "speculative writer", 1);
+  endtask
+
+  task automatic directed_spec_checks();
+    int a, b, c, n, f, g, x, index, stalls, count_then;
+    bit found;
+    int need  [NSUB];
+    phase = "spec";
+
+    // Save flags: the first write of a group with a byte enabled saves
+    spec_writer(a, 8, 1);
+    count_then = cov_save[0];
+    expect_write(0, a, 0, 0, '0, ERR_NONE, "write with no byte enabled");
+    expect_write(0, a, 0, 0, '1, ERR_NONE, "first write of the group");
+    expect_write(0, a, 0, 0, '1, ERR_NONE, "second write of the group");
+    if (cov_save[0] != count_then + 1 || cov_save[4] == 0 || cov_save[1] == 0)
+      fail("save flags: one save per group, none without a byte enabled");
+
+    // Kill errors change nothing
+    spec_writer(b, 16, 1);
+    spec_writer(c, 24, 1);
+    do_kill((c + 1) % NSLOT, 0, 0, ERR_KILL, "kill of a free tag");
+    do_kill(b, 1, 0, ERR_KILL, "fault of a tag that is not the oldest");
+    d_cmt = 1;
+    d_cmt_tag = a;
+    step();
+    do_kill(a, 0, 0, ERR_KILL, "kill of a committed tag");
+    if (!m_valid[a] || !m_valid[b] || !m_valid[c]) fail("a refused kill freed a slot");
+    expect_write(NW - 1, a, WPR - 1, 1, '1, ERR_NONE, "write after commit");
+    if (cov_save[2] == 0) fail("write after commit not seen");
+
+    // Kill of b frees b and c, keeps a and expects b
+    do_kill(b, 0, 0, ERR_NONE, "kill of a speculative tag");
+    if (m_valid[b] || m_valid[c] || !m_valid[a] || m_expected != b)
+      fail("kill did not free the younger slots");
+    wait_rollback();
+    expect_write(0, a, 0, 1, '1, ERR_NONE, "older write after the rollback");
+    drain("kill");
+
+    // A tag issued without the speculative flag saves nothing and cannot be killed
+    spec_writer(n, 24, 0);
+    expect_write(0, n, 0, 1, '1, ERR_NONE, "non-speculative write");
+    if (cov_save[3] == 0) fail("non-speculative write not seen");
+    do_kill(n, 0, 0, ERR_KILL, "kill of a non-speculative tag");
+    commit_all();
+    drain("non-speculative");
+
+    // Fault at an element in the middle of an EEW 16 destination
+    f = m_expected;
+    set_desc(f, 1, 1, 1, VLEN / 8, 0, 1);
+    set_dest(4, 1, 0);
+    expect_issue(ERR_NONE, "faulting load", 1);
+    g_is_load[f] = 1;
+    spec_writer(g, 12, 1);
+    index = VLEN / 16 + 3;
+    do_kill(f, 1, index, ERR_NONE, "fault");
+    if (m_valid[f] || m_valid[g]) fail("fault did not free its slots");
+    wait_rollback();
+
+    // A commit and a kill of one tag in one cycle
+    spec_writer(g, 12, 1);
+    count_then = cov_clash;
+    d_cmt = 1;
+    d_cmt_tag = g;
+    do_kill(g, 0, 0, ERR_NONE, "kill with a commit of the same tag");
+    if (cov_clash != count_then + 1) fail("commit and kill of one tag not seen together");
+    wait_rollback();
+
+    // An issue waits in a kill cycle
+    spec_writer(x, 20, 1);
+    set_desc(m_expected, 1, 0, 0, 1, 0, 1);
+    d_iss = 1;
+    do_kill(x, 0, 0, ERR_NONE, "kill with an issue offered in the same cycle");
+    for (int t = 0; t < NSLOT; t++) if (m_valid[t]) fail($sformatf("slot %0d still valid", t));
+    wait_rollback();
+
+    // Fault element range: at vl, and not a whole byte of an EEW 1 destination
+    f = m_expected;
+    set_desc(f, 1, 0, 0, VLEN / 8, 0, 1);
+    set_dest(0, 4, 0);
+    expect_issue(ERR_NONE, "mask destination", 1);
+    do_kill(f, 1, VLEN / 8, ERR_KILL, "fault at vl");
+    do_kill(f, 1, 3, ERR_KILL, "fault inside a mask byte");
+    do_kill(f, 1, 8, ERR_NONE, "fault at a mask byte");
+    wait_rollback();
+
+    // Issue of a tag the undo log still holds waits
+    lm_held[m_expected] = 1'b1;
+    set_desc(m_expected, 1, 0, 0, 1, 0, 1);
+    d_iss = 1;
+    step();
+    if (last_iss_fire) fail("issue taken while its tag is held");
+    lm_held = '0;
+    expect_issue(ERR_NONE, "issue after the tag is released");
+
+    // Reservation bound of an LMUL 8 destination
+    room_force = res_bound[3] - 1;
+    stalls = cov_undo_stall;
+    for (int i = 0; i < 4; i++) begin
+      set_desc(m_expected, 1, 0, 3, VLEN, 0, 1);
+      set_dest(8, 0, 0);
+      d_iss = 1;
+      step();
+      if (last_iss_fire) fail("LMUL 8 destination issued below its reservation bound");
+    end
+    if (cov_undo_stall - stalls != 4) fail("undo stall not reported");
+    // withdraw the held offer before the descriptor changes
+    step();
+    set_desc(m_expected, 1, 0, 3, VLEN, 0, 1);
+    expect_issue(ERR_NONE, "speculative issue without a destination");
+    room_force = res_bound[3];
+    set_desc(m_expected, 1, 0, 3, VLEN, 0, 1);
+    set_dest(8, 0, 0);
+    expect_issue(ERR_NONE, "LMUL 8 destination at its bound", 1);
+    room_force = -1;
+    commit_all();
+    drain("reservation bound");
+
+    // A destination that no sub-log can hold, where the build has one
+    found = 0;
+    for (int lmul = 0; lmul < 4 && !found; lmul++) begin
+      for (int base = 0; base < NREGS && !found; base += 1 << lmul) begin
+        set_desc(m_expected, 1, 0, lmul, lmul8_of(lmul) * VLEN / 64, 0, 1);
+        set_dest(base, 0, 0);
+        m_need(need);
+        foreach (need[k]) if (need[k] > SUB_DEPTH) found = 1;
+      end
+    end
+    if (found) begin
+      s_iss_tag = TAG_W'(m_expected + 1);
+      expect_issue(ERR_TAG, "wrong tag beats ERR_UNDO", 1);
+      s_iss_tag = TAG_W'(m_expected);
+      expect_issue(ERR_UNDO, "destination beyond a sub-log", 1);
+      s_iss_spec = 1'b0;
+      commit_all();
+      expect_issue(ERR_NONE, "the same destination without the flag");
+      drain("ERR_UNDO");
+    end else begin
+      $display("ERR_UNDO cannot occur at this build: no destination needs more than %0d entries",
+               SUB_DEPTH);
+    end
+  endtask
+
   // MAIN
   initial begin
     int reset_left;
@@ -1760,14 +2381,31 @@ module tb #(
     s_kill_tag = '0;
     s_kill_fault = 1'b0;
     s_kill_index = '0;
+    kill_on = 0;
+    room_random = 0;
+    room_force = -1;
+    lm_busy_force = 0;
+    last_kill_code = -1;
+    cov_kill = 0;
+    cov_fault = 0;
+    cov_kill_err = 0;
+    cov_kill_busy = 0;
+    cov_clash = 0;
+    cov_undo_stall = 0;
+    cov_err_undo = 0;
+    cov_killed_drop = 0;
+    foreach (cov_save[i]) cov_save[i] = 0;
+    m_res_bounds();
+    $display("reservation bounds for EMUL 1, 2, 4 and 8: %0d %0d %0d %0d of %0d", res_bound[0],
+             res_bound[1], res_bound[2], res_bound[3], SUB_DEPTH);
     rd_valid = '0;
-    rd_tag = '0;
-    rd_opnd = '0;
+    rd_tag   = '0;
+    rd_opnd  = '0;
     rd_group = '0;
     wr_valid = '0;
-    wr_tag = '0;
+    wr_tag   = '0;
     wr_group = '0;
-    ld_tag = '0;
+    ld_tag   = '0;
     ld_group = '0;
     set_desc(0, 1, 0, 0, 0, 0, 1);
     m_reset();
@@ -1790,9 +2428,13 @@ module tb #(
     directed_issue_checks();
     directed_protocol_checks();
     directed_buffer_checks();
+    directed_spec_checks();
 
     // RANDOM TRAFFIC WITH RESETS IN FLIGHT
     random_on = 1;
+    kill_on = 1;
+    room_random = 1;
+    phase = "random";
     reset_left = 0;
     last_progress = cycle;
     for (int i = 0; i < TRAFFIC_CYCLES; i++) begin
@@ -1810,6 +2452,7 @@ module tb #(
         $fatal(1, "FAIL tb_chain: no issue or retire for %0d cycles", STALL_LIMIT);
       end
     end
+    kill_on = 0;
     drain("random traffic");
     idle(4);
 
@@ -1837,6 +2480,19 @@ module tb #(
     if (cov_overtake == 0 || cov_multi_leave == 0 || cov_held_back == 0 || cov_reserved == 0)
       fail("a transfer buffer case was never seen");
     if (cov_retire < 500 || cov_reset < 3) fail("too few retires or resets");
+    $display("kills %0d faults %0d refused kills %0d kills held %0d commit-kill clashes %0d",
+             cov_kill, cov_fault, cov_kill_err, cov_kill_busy, cov_clash);
+    $display("undo stalls %0d ERR_UNDO %0d killed-tag errors dropped %0d", cov_undo_stall,
+             cov_err_undo, cov_killed_drop);
+    $display(
+        "accepted writes: saved %0d, group saved %0d, committed %0d, not speculative %0d, no byte %0d",
+        cov_save[0], cov_save[1], cov_save[2], cov_save[3], cov_save[4]);
+    if (cov_kill < 20 || cov_fault < 5 || cov_kill_err < 20 || cov_kill_busy == 0 || cov_clash == 0)
+      fail("too few kills, faults or kill errors");
+    if (cov_undo_stall == 0) fail("no undo stall");
+    for (int i = 0; i < 5; i++) begin
+      if (cov_save[i] == 0) fail($sformatf("save case %0d never seen", i));
+    end
     for (int i = 0; i < 6; i++) begin
       if (i == 3 && ELEN == 32) continue;
       if (cov_be[i] == 0) fail($sformatf("no accepted write at EEW class %0d", i));

@@ -1,6 +1,6 @@
 BUILD ?= build
 NPROC := $(shell nproc)
-LINT_LISTS := build_large build_small edge_lane1 edge_wide edge_elen32
+LINT_LISTS := build_large build_small edge_lane1 edge_wide edge_elen32 edge_narrow
 LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilator.result \
                   $(BUILD)/logs/lint/$(list).slang.result)
 

@@ -32,6 +32,7 @@ typedef struct {
   uint8_t *closed;
   uint8_t *state;
   uint8_t *data;
+  uint8_t *saved;  /* group written with a byte while speculative */
 } dvr_destination;
 
 typedef struct dvr_record {
@@ -45,6 +46,7 @@ typedef struct dvr_record {
   int finished;  /* done by a fault or a kill that kept its writes */
   int vl;
   int vstart;
+  int reserve[DVR_MAX_SUBLOGS];  /* undo entries per sub-log */
   dvr_operand operand[4];
   dvr_destination dest;
 } dvr_record;
@@ -203,6 +205,7 @@ static void free_record(dvr_record *record) {
   free(record->dest.closed);
   free(record->dest.state);
   free(record->dest.data);
+  free(record->dest.saved);
   free(record);
 }
 
@@ -474,18 +477,24 @@ static int undo_skew(const dvr_core *model, int reg) {
   return sum % banks;
 }
 
-static int undo_overflow(const dvr_core *model, int reg, int first, int last) {
-  int count[16];
+static void undo_counts(const dvr_core *model, int reg, int first, int last,
+                        int count[DVR_MAX_SUBLOGS]) {
   int group;
-  int index;
 
-  memset(count, 0, sizeof(count));
+  memset(count, 0, sizeof(int) * DVR_MAX_SUBLOGS);
   for (group = first; group <= last; group++) {
     int word = reg * model->wpr + group;
     int bank = (word + undo_skew(model, word / model->wpr)) %
                model->config.banks;
     count[bank % model->nsub]++;
   }
+}
+
+static int undo_overflow(const dvr_core *model, int reg, int first, int last) {
+  int count[DVR_MAX_SUBLOGS];
+  int index;
+
+  undo_counts(model, reg, first, last, count);
   for (index = 0; index < model->nsub; index++) {
     if (count[index] > model->sub_depth) {
       return 1;
@@ -667,7 +676,8 @@ static int fill_destination(const dvr_core *model, dvr_destination *dest,
   dest->closed = (uint8_t *)calloc((size_t)dest->groups, 1);
   dest->state = (uint8_t *)calloc(bytes, 1);
   dest->data = (uint8_t *)calloc(bytes, 1);
-  if (!dest->closed || !dest->state || !dest->data) {
+  dest->saved = (uint8_t *)calloc((size_t)dest->groups, 1);
+  if (!dest->closed || !dest->state || !dest->data || !dest->saved) {
     return -1;
   }
   for (group = 0; group < dest->first; group++) {
@@ -711,6 +721,10 @@ int dvr_core_issue(dvr_core *model, const dvr_issue_request *request) {
     if (request->vd_en && fill_destination(model, &record->dest, request)) {
       free_record(record);
       return DVR_NOT_READY;
+    }
+    if (record->spec && record->dest.groups > 0) {
+      undo_counts(model, record->dest.reg, record->dest.first,
+                  record->dest.last, record->reserve);
     }
   }
 
@@ -858,6 +872,9 @@ int dvr_core_write(dvr_core *model, int tag, int group,
       int position = group * model->dbytes + byte;
       dest->state[position] = BYTE_VALUE;
       dest->data[position] = data[byte];
+      if (record->spec && !record->committed) {
+        dest->saved[group] = 1;
+      }
     }
   }
   if (last) {
@@ -928,6 +945,11 @@ int dvr_core_kill(dvr_core *model, int tag, int fault, int index) {
   if (fault && record != oldest_uncommitted(model)) {
     return DVR_ERR_KILL;
   }
+  if (fault && (index < 0 || index >= record->vl ||
+                (record->dest.declared && record->dest.eew_bits == 1 &&
+                 index % 8 != 0))) {
+    return DVR_ERR_KILL;
+  }
   model->kill_this_cycle = 1;
 
   for (younger = record->younger; younger; younger = after) {
@@ -953,16 +975,63 @@ int dvr_core_kill(dvr_core *model, int tag, int fault, int index) {
 
 /* CROSS-LANE */
 
-int dvr_core_xlane(dvr_core *model, int tag, int opnd, int index, int last,
-                   uint8_t data[DVR_MAX_DBYTES], uint8_t known[DVR_MAX_DBYTES]) {
-  dvr_record *record = lookup(model, tag);
-  dvr_operand *operand;
-  const dvr_record *writer;
+static long window_offset(const dvr_operand *operand, int index) {
+  return operand->eew_bits == 1 ? index / 8
+                                : (long)index * (operand->eew_bits / 8);
+}
+
+int dvr_core_window(const dvr_core *model, int tag, int opnd, int index,
+                    uint8_t data[DVR_MAX_DBYTES],
+                    uint8_t known[DVR_MAX_DBYTES]) {
+  const dvr_record *record = lookup(model, tag);
+  const dvr_operand *operand;
   uint8_t word_data[DVR_MAX_DBYTES];
   uint8_t word_known[DVR_MAX_DBYTES];
   long offset;
   int group;
   int byte;
+
+  refused_response(model, data, known);
+  if (!record) {
+    return DVR_ERR_NOTAG;
+  }
+  if (opnd < 0 || opnd > 3 || !record->operand[opnd].declared) {
+    return DVR_ERR_OPERAND;
+  }
+  operand = &record->operand[opnd];
+  offset = window_offset(operand, index);
+  if (index < 0 || offset >= operand->span_bytes) {
+    return DVR_ERR_RANGE;
+  }
+
+  /* Bytes past the register group stay zero and known */
+  for (group = (int)(offset / model->dbytes);
+       group <= (int)(offset / model->dbytes) + 1; group++) {
+    long start = (long)group * model->dbytes;
+    if (start >= operand->span_bytes) {
+      break;
+    }
+    program_value(model, record, operand->reg * model->wpr + group, word_data,
+                  word_known);
+    for (byte = 0; byte < model->dbytes; byte++) {
+      long position = start + byte - offset;
+      if (start + byte < operand->span_bytes && position >= 0 &&
+          position < model->dbytes) {
+        data[position] = word_data[byte];
+        known[position] = word_known[byte];
+      }
+    }
+  }
+  return DVR_ERR_NONE;
+}
+
+int dvr_core_xlane(dvr_core *model, int tag, int opnd, int index, int last,
+                   uint8_t data[DVR_MAX_DBYTES], uint8_t known[DVR_MAX_DBYTES]) {
+  dvr_record *record = lookup(model, tag);
+  dvr_operand *operand;
+  const dvr_record *writer;
+  long offset;
+  int group;
   char text[160];
 
   refused_response(model, data, known);
@@ -974,8 +1043,7 @@ int dvr_core_xlane(dvr_core *model, int tag, int opnd, int index, int last,
     return DVR_ERR_OPERAND;
   }
   operand = &record->operand[opnd];
-  offset = operand->eew_bits == 1 ? index / 8
-                                  : (long)index * (operand->eew_bits / 8);
+  offset = window_offset(operand, index);
   if (index < 0 || offset >= operand->span_bytes) {
     return DVR_ERR_RANGE;
   }
@@ -983,12 +1051,11 @@ int dvr_core_xlane(dvr_core *model, int tag, int opnd, int index, int last,
     return DVR_ERR_ORDER;
   }
 
-  /* WINDOW */
+  /* RAW on both groups of the window that lie in the register group */
   for (group = (int)(offset / model->dbytes);
        group <= (int)(offset / model->dbytes) + 1; group++) {
-    long start = (long)group * model->dbytes;
     int word = operand->reg * model->wpr + group;
-    if (start >= operand->span_bytes) {
+    if ((long)group * model->dbytes >= operand->span_bytes) {
       break;
     }
     writer = open_writer(model, record, word);
@@ -998,16 +1065,8 @@ int dvr_core_xlane(dvr_core *model, int tag, int opnd, int index, int last,
                tag, word / model->wpr, word % model->wpr, writer->tag);
       report(model, "RAW", text);
     }
-    program_value(model, record, word, word_data, word_known);
-    for (byte = 0; byte < model->dbytes; byte++) {
-      long position = start + byte - offset;
-      if (start + byte < operand->span_bytes && position >= 0 &&
-          position < model->dbytes) {
-        data[position] = word_data[byte];
-        known[position] = word_known[byte];
-      }
-    }
   }
+  dvr_core_window(model, tag, opnd, index, data, known);
 
   if (last) {
     operand->released = 1;
@@ -1067,3 +1126,61 @@ int dvr_core_in_flight(const dvr_core *model) {
 }
 
 int dvr_core_errors(const dvr_core *model) { return model->errors; }
+
+int dvr_core_slot_busy(const dvr_core *model, int tag) {
+  return lookup(model, tag) != NULL;
+}
+
+/* UNDO LOG */
+
+int dvr_core_undo_sublogs(const dvr_core *model) { return model->nsub; }
+
+int dvr_core_undo_sub_depth(const dvr_core *model) { return model->sub_depth; }
+
+/* Reservations of open speculative tags are the exact body counts, so the
+   free entries are what is left of the sub-log once every such tag has
+   saved every group. Rolled-back entries count as free at the kill. */
+int dvr_core_undo_free(const dvr_core *model, int sub) {
+  const dvr_record *record;
+  int free_entries = model->sub_depth;
+
+  if (sub < 0 || sub >= model->nsub) {
+    return 0;
+  }
+  for (record = model->oldest; record; record = record->younger) {
+    if (record->spec && !record->committed) {
+      free_entries -= record->reserve[sub];
+    }
+  }
+  return free_entries;
+}
+
+int dvr_core_undo_live(const dvr_core *model) {
+  const dvr_record *record;
+  int live = 0;
+  int group;
+
+  for (record = model->oldest; record; record = record->younger) {
+    if (!record->spec || record->committed || !record->dest.saved) {
+      continue;
+    }
+    for (group = 0; group < record->dest.groups; group++) {
+      live += record->dest.saved[group];
+    }
+  }
+  return live;
+}
+
+int dvr_core_undo_need(const dvr_core *model, int reg, int first, int last) {
+  int count[DVR_MAX_SUBLOGS];
+  int most = 0;
+  int index;
+
+  undo_counts(model, reg, first, last, count);
+  for (index = 0; index < model->nsub; index++) {
+    if (count[index] > most) {
+      most = count[index];
+    }
+  }
+  return most;
+}

@@ -46,6 +46,7 @@ extern "C" {
 #define DVR_EEW_1 4
 
 #define DVR_TAGS 8
+#define DVR_MAX_SUBLOGS 16
 
 /* A reset turns unknown every byte folded this many cycles before it. */
 #define DVR_SETTLE_CYCLES 256
@@ -110,6 +111,11 @@ int dvr_core_commit(dvr_core *model, int tag);
 int dvr_core_kill(dvr_core *model, int tag, int fault, int index);
 int dvr_core_xlane(dvr_core *model, int tag, int opnd, int index, int last,
                    uint8_t data[DVR_MAX_DBYTES], uint8_t known[DVR_MAX_DBYTES]);
+/* Program-order window at an element of any declared operand. The
+   cross-lane flag and the release are not checked, and nothing changes. */
+int dvr_core_window(const dvr_core *model, int tag, int opnd, int index,
+                    uint8_t data[DVR_MAX_DBYTES],
+                    uint8_t known[DVR_MAX_DBYTES]);
 
 /* STATE */
 void dvr_core_peek(const dvr_core *model, int reg_num, int group,
@@ -118,6 +124,14 @@ int dvr_core_body(const dvr_core *model, int tag, int opnd, int *first,
                   int *last);
 int dvr_core_in_flight(const dvr_core *model);
 int dvr_core_errors(const dvr_core *model);
+int dvr_core_slot_busy(const dvr_core *model, int tag);
+
+/* UNDO LOG */
+int dvr_core_undo_sublogs(const dvr_core *model);
+int dvr_core_undo_sub_depth(const dvr_core *model);
+int dvr_core_undo_free(const dvr_core *model, int sub);
+int dvr_core_undo_live(const dvr_core *model);
+int dvr_core_undo_need(const dvr_core *model, int reg, int first, int last);
 
 #ifdef __cplusplus
 }

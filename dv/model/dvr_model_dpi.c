@@ -215,6 +215,20 @@ int dvr_model_in_flight(void) {
 /* A missing model counts as an error so that a final check fails */
 int dvr_model_errors(void) { return model ? dvr_core_errors(model) : 1; }
 
+int dvr_model_slot_busy(int tag) {
+  return model ? dvr_core_slot_busy(model, tag) : DVR_NOT_READY;
+}
+
+/* UNDO LOG */
+
+int dvr_model_undo_free(int sub) {
+  return model ? dvr_core_undo_free(model, sub) : DVR_NOT_READY;
+}
+
+int dvr_model_undo_live(void) {
+  return model ? dvr_core_undo_live(model) : DVR_NOT_READY;
+}
+
 #ifdef __cplusplus
 }
 #endif

@@ -84,7 +84,8 @@ import "DPI-C" function int dvr_model_write(
 
 // COMMIT AND KILL
 // In one cycle, call the reads and cross-lane requests first, then the
-// writes, the issue, the kill and the commit last.
+// writes, the issue, the kill and the commit last. A fault counts a commit
+// of the next older tag in its cycle, so that commit goes before the kill.
 import "DPI-C" function int dvr_model_commit(input int tag);
 import "DPI-C" function int dvr_model_kill(
   input int tag,
@@ -113,3 +114,12 @@ import "DPI-C" function void dvr_model_peek(
 );
 import "DPI-C" function int dvr_model_in_flight();
 import "DPI-C" function int dvr_model_errors();
+// 1 while the model holds the slot of the tag.
+import "DPI-C" function int dvr_model_slot_busy(input int tag);
+
+// UNDO LOG
+// Free entries of sub-log s: its depth less the exact body counts reserved
+// by open speculative tags. Live entries: (tag, group) pairs that open
+// speculative tags wrote with at least one byte, the same in every lane.
+import "DPI-C" function int dvr_model_undo_free(input int sub);
+import "DPI-C" function int dvr_model_undo_live();

@@ -1194,6 +1194,164 @@ static void test_undo_refusal(void) {
   dvr_core_free(model);
 }
 
+/* UNDO LOG COUNTS */
+
+static const dvr_config config_narrow = {1024, 1, 16, 64, 3, 1, 8, 32};
+
+static void expect_free(dvr_core *model, const int *want, int line) {
+  int sub;
+
+  for (sub = 0; sub < dvr_core_undo_sublogs(model); sub++) {
+    check(dvr_core_undo_free(model, sub) == want[sub], line,
+          "sub-log %d has %d free entries, expected %d", sub,
+          dvr_core_undo_free(model, sub), want[sub]);
+  }
+}
+
+static void test_undo_counts(void) {
+  dvr_core *model = make(&config_narrow);
+  dvr_issue_request request;
+  uint8_t data[DVR_MAX_DBYTES];
+  uint8_t enables[DVR_MAX_ENABLE_BYTES];
+  int full[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+  int none[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  int first;
+  int second;
+  int tag;
+
+  /* BANKS 16 over eight sub-logs of one entry */
+  CHECK(dvr_core_undo_sublogs(model) == 8, "narrow build has %d sub-logs",
+        dvr_core_undo_sublogs(model));
+  CHECK(dvr_core_undo_sub_depth(model) == 1, "narrow sub-log depth %d",
+        dvr_core_undo_sub_depth(model));
+  CHECK(dvr_core_undo_need(model, 0, 0, 15) == 2, "v0 needs %d",
+        dvr_core_undo_need(model, 0, 0, 15));
+  expect_free(model, full, __LINE__);
+
+  /* eight groups fill every sub-log once, and a commit frees them */
+  request = plain(model, 0, 0, 64);
+  add_dest(&request, 0, 0);
+  tag = issue(model, &request);
+  expect_free(model, none, __LINE__);
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+  expect_free(model, full, __LINE__);
+  for (first = 0; first < 8; first++) {
+    CHECK_CODE(write_fill(model, tag, first, first, 1, 0), 0);
+  }
+  CHECK(dvr_core_undo_live(model) == 0, "committed writes counted live");
+
+  /* group 8 of v0 shares bank 8's sub-log with group 0 */
+  request = plain(model, 0, 0, 72);
+  add_dest(&request, 0, 0);
+  tag = request.tag;
+  CHECK_CODE(dvr_core_issue(model, &request), DVR_ERR_UNDO);
+  expect_free(model, full, __LINE__);
+  CHECK_CODE(dvr_core_kill(model, tag, 0, 0), 0);
+  request = plain(model, 0, 0, 72);
+  request.vstart = 8;
+  add_dest(&request, 0, 0);
+  tag = issue(model, &request);
+  expect_free(model, none, __LINE__);
+  CHECK_CODE(dvr_core_kill(model, tag, 0, 0), 0);
+  expect_free(model, full, __LINE__);
+
+  /* v1 is skewed by one bank, so group 8 falls on group 0's sub-log */
+  request = plain(model, 0, 0, 64);
+  add_dest(&request, 1, 0);
+  tag = issue(model, &request);
+  CHECK_CODE(dvr_core_kill(model, tag, 0, 0), 0);
+  request = plain(model, 0, 0, 72);
+  add_dest(&request, 1, 0);
+  tag = request.tag;
+  CHECK_CODE(dvr_core_issue(model, &request), DVR_ERR_UNDO);
+  CHECK_CODE(dvr_core_kill(model, tag, 0, 0), 0);
+
+  /* an element-0 destination and a non-speculative one reserve nothing */
+  request = plain(model, 0, 3, 1024);
+  request.vd_elem0 = 1;
+  add_dest(&request, 3, 0);
+  tag = issue(model, &request);
+  {
+    int want[8] = {1, 1, 1, 0, 1, 1, 1, 1};
+    expect_free(model, want, __LINE__);
+  }
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+  CHECK_CODE(write_fill(model, tag, 0, 0x50, 1, 0), 0);
+  request = plain(model, 0, 3, 1024);
+  request.spec = 0;
+  add_dest(&request, 8, 0);
+  tag = issue(model, &request);
+  expect_free(model, full, __LINE__);
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+  CHECK_CODE(dvr_core_kill(model, tag, 0, 0), DVR_ERR_KILL);
+  dvr_core_free(model);
+
+  /* LIVE ENTRIES */
+  model = make(&config_small);
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 8, 0);
+  first = issue(model, &request);
+  {
+    int want[4] = {8, 7, 7, 8};
+    expect_free(model, want, __LINE__);
+  }
+  CHECK_CODE(write_fill(model, first, 0, 0x10, 0, 0), 0);
+  CHECK(dvr_core_undo_live(model) == 1, "live %d after one write",
+        dvr_core_undo_live(model));
+  CHECK_CODE(write_fill(model, first, 0, 0x18, 1, 0), 0);
+  CHECK(dvr_core_undo_live(model) == 1, "live %d after a second write",
+        dvr_core_undo_live(model));
+  memset(data, 0, sizeof(data));
+  memset(enables, 0, sizeof(enables));
+  CHECK_CODE(dvr_core_write(model, first, 1, data, enables, 1, 0), 0);
+  CHECK(dvr_core_undo_live(model) == 1, "live %d after an empty write",
+        dvr_core_undo_live(model));
+
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 8, 0);
+  second = issue(model, &request);
+  {
+    int want[4] = {8, 6, 6, 8};
+    expect_free(model, want, __LINE__);
+  }
+  CHECK_CODE(write_fill(model, second, 0, 0x20, 1, -1), 0);
+  CHECK_CODE(write_fill(model, second, 1, 0x28, 1, -1), 0);
+  CHECK(dvr_core_undo_live(model) == 3, "live %d with two writers",
+        dvr_core_undo_live(model));
+  CHECK_CODE(dvr_core_commit(model, first), 0);
+  CHECK(dvr_core_undo_live(model) == 2, "live %d after the commit",
+        dvr_core_undo_live(model));
+  {
+    int want[4] = {8, 7, 7, 8};
+    expect_free(model, want, __LINE__);
+  }
+
+  /* a fault element at or above vl is refused, as is an unaligned one of
+     a mask destination */
+  CHECK_CODE(dvr_core_kill(model, second, 1, 32), DVR_ERR_KILL);
+  CHECK_CODE(dvr_core_kill(model, second, 1, -1), DVR_ERR_KILL);
+
+  /* a fault releases the reservations of the faulting tag */
+  CHECK_CODE(dvr_core_kill(model, second, 1, 4), 0);
+  CHECK(dvr_core_undo_live(model) == 0, "live %d after the fault",
+        dvr_core_undo_live(model));
+  {
+    int want[4] = {8, 8, 8, 8};
+    expect_free(model, want, __LINE__);
+  }
+  dvr_core_free(model);
+
+  model = make(&config_small);
+  request = plain(model, 0, 3, 200);
+  add_dest(&request, 4, DVR_EEW_1);
+  tag = issue(model, &request);
+  CHECK_CODE(dvr_core_kill(model, tag, 1, 12), DVR_ERR_KILL);
+  CHECK_CODE(dvr_core_kill(model, tag, 1, 200), DVR_ERR_KILL);
+  CHECK_CODE(dvr_core_kill(model, tag, 1, 16), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "faulted mask writer still in flight");
+  dvr_core_free(model);
+}
+
 /* RESET */
 
 static void run_cycles(dvr_core *model, int count, int kill_ready) {
@@ -1355,6 +1513,166 @@ static void test_xlane(void) {
   dvr_core_free(model);
 }
 
+/* WINDOWS WITHOUT A REQUEST */
+
+static void expect_window_at(dvr_core *model, int tag, int opnd, int index,
+                             const uint8_t *image, int span, int offset,
+                             int line) {
+  uint8_t data[DVR_MAX_DBYTES];
+  uint8_t flags[DVR_MAX_DBYTES];
+  int dbytes = dvr_core_dbytes(model);
+  int byte;
+  int code = dvr_core_window(model, tag, opnd, index, data, flags);
+
+  check(code == 0, line, "window of index %d refused with %d", index, code);
+  for (byte = 0; byte < DVR_MAX_DBYTES; byte++) {
+    int position = offset + byte;
+    int value = byte < dbytes && position < span ? image[position] : 0;
+    int known = byte < dbytes;
+    check(data[byte] == value && flags[byte] == known, line,
+          "index %d window byte %d is %02x known %d, expected %02x known %d",
+          index, byte, data[byte], flags[byte], value, known);
+  }
+}
+
+/* Register group bytes as seed() wrote them */
+static void seeded_image(dvr_core *model, int reg, int bytes, uint8_t *image) {
+  int dbytes = dvr_core_dbytes(model);
+  int position;
+
+  for (position = 0; position < bytes; position++) {
+    image[position] =
+        pattern(reg * dvr_core_wpr(model) + position / dbytes, position % dbytes);
+  }
+}
+
+static void test_window(void) {
+  dvr_core *model = make(&config_small);
+  dvr_issue_request request;
+  uint8_t image[256];
+  uint8_t data[DVR_MAX_DBYTES];
+  uint8_t flags[DVR_MAX_DBYTES];
+  int older;
+  int reader;
+  int younger;
+  int tag;
+  int byte;
+
+  seed(model, 8, 3);
+  seed(model, 16, 0);
+  seed(model, 17, 0);
+  seed(model, 24, 0);
+
+  /* EEW 8 at LMUL 8, v8 to v15, 256 bytes */
+  request = plain(model, 0, 3, 256);
+  add_source(&request, 1, 8, 0);
+  add_source(&request, 2, 8, 0);
+  request.src_xlane = 2;
+  reader = issue(model, &request);
+  seeded_image(model, 8, 256, image);
+  expect_window_at(model, reader, 1, 0, image, 256, 0, __LINE__);
+  expect_window_at(model, reader, 1, 16, image, 256, 16, __LINE__);
+  expect_window_at(model, reader, 1, 21, image, 256, 21, __LINE__);
+  expect_window_at(model, reader, 1, 31, image, 256, 31, __LINE__);
+  expect_window_at(model, reader, 1, 240, image, 256, 240, __LINE__);
+  expect_window_at(model, reader, 1, 243, image, 256, 243, __LINE__);
+  expect_window_at(model, reader, 1, 255, image, 256, 255, __LINE__);
+  CHECK_CODE(dvr_core_window(model, reader, 1, 256, data, flags),
+             DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_window(model, reader, 1, -1, data, flags),
+             DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_window(model, reader, 0, 0, data, flags),
+             DVR_ERR_OPERAND);
+  CHECK_CODE(dvr_core_window(model, (reader + 4) % 8, 1, 0, data, flags),
+             DVR_ERR_NOTAG);
+  for (byte = 0; byte < 16; byte++) {
+    CHECK(data[byte] == 0 && flags[byte] == 1, "refused window byte %d",
+          byte);
+  }
+
+  /* an ordinary operand has a window too, and nothing is released */
+  expect_window_at(model, reader, 2, 40, image, 256, 40, __LINE__);
+  CHECK_CODE(dvr_core_xlane(model, reader, 1, 250, 1, data, flags), 0);
+  expect_window_at(model, reader, 1, 250, image, 256, 250, __LINE__);
+  CHECK_CODE(dvr_core_xlane(model, reader, 1, 250, 1, data, flags),
+             DVR_ERR_ORDER);
+  for (byte = 0; byte < 256; byte += 16) {
+    CHECK_CODE(dvr_core_read(model, reader, 2, byte / 16, data, flags), 0);
+  }
+  CHECK_CODE(dvr_core_commit(model, reader), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "released reader not retired");
+
+  /* EEW 1: the offset is the index over 8, rounded down */
+  request = plain(model, 0, 0, 32);
+  add_source(&request, 0, 16, DVR_EEW_1);
+  request.src_xlane = 1;
+  tag = issue(model, &request);
+  seeded_image(model, 16, 32, image);
+  expect_window_at(model, tag, 0, 7, image, 32, 0, __LINE__);
+  expect_window_at(model, tag, 0, 9, image, 32, 1, __LINE__);
+  expect_window_at(model, tag, 0, 135, image, 32, 16, __LINE__);
+  expect_window_at(model, tag, 0, 255, image, 32, 31, __LINE__);
+  CHECK_CODE(dvr_core_window(model, tag, 0, 256, data, flags),
+             DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_xlane(model, tag, 0, 0, 1, data, flags), 0);
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+
+  /* EEW 64 at LMUL 1 */
+  request = plain(model, 3, 0, 4);
+  add_source(&request, 1, 17, 3);
+  request.src_xlane = 2;
+  tag = issue(model, &request);
+  seeded_image(model, 17, 32, image);
+  expect_window_at(model, tag, 1, 2, image, 32, 16, __LINE__);
+  expect_window_at(model, tag, 1, 3, image, 32, 24, __LINE__);
+  CHECK_CODE(dvr_core_window(model, tag, 1, 4, data, flags), DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_xlane(model, tag, 1, 0, 1, data, flags), 0);
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+
+  /* EMUL 1/4: bytes 8 to 15 of the register lie past the group */
+  request = plain(model, 1, 6, 4);
+  add_source(&request, 1, 24, 1);
+  request.src_xlane = 2;
+  tag = issue(model, &request);
+  seeded_image(model, 24, 8, image);
+  expect_window_at(model, tag, 1, 0, image, 8, 0, __LINE__);
+  expect_window_at(model, tag, 1, 1, image, 8, 2, __LINE__);
+  expect_window_at(model, tag, 1, 3, image, 8, 6, __LINE__);
+  CHECK_CODE(dvr_core_window(model, tag, 1, 4, data, flags), DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_xlane(model, tag, 1, 0, 1, data, flags), 0);
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+
+  /* program order: an older writer shows, a younger one does not */
+  request = plain(model, 0, 0, 16);
+  add_dest(&request, 17, 0);
+  older = issue(model, &request);
+  CHECK_CODE(write_fill(model, older, 0, 0x40, 1, 0), 0);
+  request = plain(model, 0, 1, 64);
+  add_source(&request, 1, 16, 0);
+  request.src_xlane = 2;
+  reader = issue(model, &request);
+  request = plain(model, 0, 0, 16);
+  add_dest(&request, 17, 0);
+  younger = issue(model, &request);
+  CHECK_CODE(write_fill(model, younger, 0, 0x90, 1, 1), 0);
+  CHECK(dvr_core_errors(model) == 1, "younger write before the release");
+  seeded_image(model, 16, 64, image);
+  for (byte = 0; byte < 16; byte++) {
+    image[32 + byte] = (uint8_t)(0x40 + byte);
+  }
+  expect_window_at(model, reader, 1, 24, image, 64, 24, __LINE__);
+  expect_window_at(model, reader, 1, 40, image, 64, 40, __LINE__);
+  CHECK_CODE(dvr_core_xlane(model, reader, 1, 40, 1, data, flags), 0);
+  for (byte = 0; byte < 16; byte++) {
+    CHECK(data[byte] == image[40 + byte], "released window byte %d", byte);
+  }
+  CHECK_CODE(dvr_core_commit(model, older), 0);
+  CHECK_CODE(dvr_core_commit(model, reader), 0);
+  CHECK_CODE(dvr_core_commit(model, younger), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "window instructions left in flight");
+  dvr_core_free(model);
+}
+
 int main(void) {
   test_config();
   test_body();
@@ -1365,8 +1683,10 @@ int main(void) {
   test_hazards();
   test_kill();
   test_undo_refusal();
+  test_undo_counts();
   test_reset();
   test_xlane();
+  test_window();
 
   if (failures > 0) {
     fprintf(stderr, "%d of %d checks failed\n", failures, checks);

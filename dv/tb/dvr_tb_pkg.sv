@@ -19,6 +19,7 @@ package dvr_tb_pkg;
   int cfg_wpr;
   int cfg_ngrp;
   string cfg_name = "small";
+  string cfg_test = "random";
 
   // CYCLE AND FAILURES
   int now;
@@ -127,6 +128,69 @@ package dvr_tb_pkg;
     v = cfg_vlen / (8 << sew);
     if (lmul_log2 >= 0) return v << lmul_log2;
     return v >> (-lmul_log2);
+  endfunction
+
+  // BANK MAP AND UNDO SUB-LOGS
+  function automatic int bank_of(int reg_num, int group);
+    int shift;
+    int value;
+    int skew;
+    shift = 0;
+    while ((cfg_wpr << (shift + 1)) <= cfg_banks) shift++;
+    value = reg_num >> shift;
+    skew  = 0;
+    while (value > 0) begin
+      skew += value % cfg_banks;
+      value /= cfg_banks;
+    end
+    return (reg_num * cfg_wpr + group + skew) % cfg_banks;
+  endfunction
+
+  function automatic int undo_subs();
+    return (cfg_banks < cfg_undo) ? cfg_banks : cfg_undo;
+  endfunction
+
+  function automatic int undo_sub_depth();
+    return cfg_undo / undo_subs();
+  endfunction
+
+  // undo entries that groups first to last of an operand based at reg_num
+  // need in their fullest sub-log
+  function automatic int sub_log_need(int reg_num, int first, int last);
+    int count[16];
+    int sub;
+    int most;
+    foreach (count[s]) count[s] = 0;
+    for (int j = first; j <= last; j++) begin
+      sub = bank_of(reg_num + j / cfg_wpr, j % cfg_wpr) % undo_subs();
+      count[sub]++;
+    end
+    most = 0;
+    foreach (count[s]) if (count[s] > most) most = count[s];
+    return most;
+  endfunction
+
+  // RES_BOUND(EMUL) over every aligned base register, since a misaligned
+  // destination is refused and reserves nothing
+  int res_bound_table[7] = '{-1, -1, -1, -1, -1, -1, -1};
+
+  function automatic int res_bound(int emul_log2);
+    int regs;
+    int groups;
+    int most;
+    int need;
+    if (res_bound_table[emul_log2+3] >= 0) return res_bound_table[emul_log2+3];
+    regs   = (emul_log2 > 0) ? (1 << emul_log2) : 1;
+    groups = (emul_log2 >= 0) ? (cfg_wpr << emul_log2) : (cfg_wpr >> (-emul_log2));
+    if (groups < 1) groups = 1;
+    most = 0;
+    for (int r = 0; r + regs <= cfg_nregs; r += regs) begin
+      need = sub_log_need(r, 0, groups - 1);
+      if (need > most) most = need;
+    end
+    if (most > undo_sub_depth()) most = undo_sub_depth();
+    res_bound_table[emul_log2+3] = most;
+    return most;
   endfunction
 
   typedef class seq_c;
@@ -343,6 +407,23 @@ package dvr_tb_pkg;
       end
     endfunction
 
+    // RES_BOUND of the destination: the largest bound for an illegal vtype
+    // or EEW code, -1 for an EMUL outside 1/8 to 8
+    function int dest_bound();
+      int lmul;
+      int e;
+      int most;
+      if (vill != 0 || vsew > 3 || vlmul == 4 || vd_eew > 4) begin
+        most = 0;
+        for (int k = -3; k <= 3; k++) if (res_bound(k) > most) most = res_bound(k);
+        return most;
+      end
+      if (vd_elem0 != 0 || vd_eew == 4) return res_bound(0);
+      lmul = (vlmul < 4) ? vlmul : vlmul - 8;
+      e = lmul + vd_eew - vsew;
+      return (e < -3 || e > 3) ? -1 : res_bound(e);
+    endfunction
+
     function mask_t pick_en();
       mask_t en;
       if (vd_elem0 != 0) begin
@@ -406,6 +487,31 @@ package dvr_tb_pkg;
       for (int j = x.dlo; j <= x.dhi; j++) if (x.dst_word(j) == w) return 2;
     end
     return 1;
+  endfunction
+
+  // A load return taken at or after the kill handshake cannot leave the
+  // transfer buffer until the cycle after rollback done, so a read behind
+  // it cannot be granted before the cycle after that.
+  function automatic void held_return_check(core_c core, instr_c ins, int opnd, int group);
+    int w;
+    instr_c x;
+    w = ins.src_word(opnd, group);
+    foreach (core.inflight[i]) begin
+      x = core.inflight[i];
+      if (x.seq >= ins.seq || x.kind != K_LOAD || !x.checked()) continue;
+      for (int j = x.dlo; j <= x.dhi; j++)
+      if (x.dst_word(j) == w && x.closed.exists(j) && x.closed[j] >= core.kill_cycle)
+        fail($sformatf(
+             "read of tag %0d opnd %0d group %0d granted during the rollback of the kill at cycle %0d, behind the return of load tag %0d group %0d taken at cycle %0d",
+             ins.tag,
+             opnd,
+             group,
+             core.kill_cycle,
+             x.tag,
+             j,
+             x.closed[j]
+             ));
+    end
   endfunction
 
   function automatic void dump_older(core_c core, instr_c ins);
@@ -636,6 +742,7 @@ package dvr_tb_pkg;
       end
       if (!cur.raw && cur.ins != null && !cur.ins.killed) begin
         raw_check(core, cur.ins, cur.opnd, cur.group);
+        if (core.return_window()) held_return_check(core, cur.ins, cur.opnd, cur.group);
         cur.ins.granted[cur.opnd*65536+cur.group] = now;
       end
       e = new;
@@ -851,6 +958,14 @@ package dvr_tb_pkg;
              cur.last
              ));
       ec.expect_err(is_load ? SRC_LOAD : SRC_WRITE + id, err, cur.tag);
+      if (!is_load && err == 0 && core.rollback_window())
+        fail($sformatf(
+             "write port %0d: write of tag %0d group %0d accepted after the kill at cycle %0d and before rollback done",
+             id,
+             cur.tag,
+             cur.group,
+             core.kill_cycle
+             ));
       if (err != 0 && cur.first_offer != now)
         fail($sformatf(
              "%s port %0d: refused request of tag %0d (code %0d) offered from cycle %0d taken at %0d",
@@ -1125,18 +1240,34 @@ package dvr_tb_pkg;
     int trap_count;
 
     // rollback figures
+    // A rollback is open from its kill handshake until s_kill_ready is
+    // high again, and its drain counts the m_perf_drain pulses in between.
     int rb_count;
     longint rb_sum;
     int rb_max;
     int rb_last = -1;
+    int rb_cycle = -1;
     int rb_over;
     bit draining;
+    bit rb_open;
     int drain_cur;
+    int drain_last = -1;
     int drain_rollbacks;
     longint drain_sum;
     int drain_max;
     int drain_over;
+    int bound_min = -1;
     int live_max;
+
+    // The checks of the issue ready against the free entries are on in the
+    // undo log tests only, while the block takes no reservation.
+    bit room_check;
+
+    // slot history for the issue ready check
+    int tag_retired_at[8] = '{default: -1000};
+    bit tag_load[8];
+    int tag_seq[8];
+    int tag_quiet[8];
 
     function bit all_committed();
       foreach (inflight[i]) if (!inflight[i].committed) return 0;
@@ -1155,6 +1286,7 @@ package dvr_tb_pkg;
       if (!d_iss_valid || !ready) return;
       ins = cur;
       cur = null;
+      if (room_check && ins.spec_eff != 0 && ins.vd_en != 0) room_at_issue(ins);
       exp_tag = dvr_model_expected_tag();
       err = dvr_model_issue(
           d_iss_tag,
@@ -1223,6 +1355,62 @@ package dvr_tb_pkg;
       else if (!ins.manual) issued.push_back(ins);
     endfunction
 
+    // A speculative issue with a destination is taken only while every
+    // sub-log has RES_BOUND(EMUL) free entries. The block's count of free
+    // entries lags the model's, never leads it.
+    function void room_at_issue(instr_c ins);
+      int bound;
+      int room;
+      bound = ins.dest_bound();
+      for (int sub = 0; sub < undo_subs(); sub++) begin
+        room = dvr_model_undo_free(sub);
+        if (room < bound) begin
+          fail($sformatf(
+               "speculative issue of tag %0d taken while undo sub-log %0d has %0d free entries, below RES_BOUND %0d of its destination",
+               dvr_model_expected_tag(),
+               sub,
+               room,
+               bound
+               ));
+          return;
+        end
+      end
+    endfunction
+
+    // every sub-log has at least the bound's free entries
+    function bit room_fits(int bound);
+      for (int sub = 0; sub < undo_subs(); sub++) if (dvr_model_undo_free(sub) < bound) return 0;
+      return 1;
+    endfunction
+
+    // The slot of a retired instruction is free once its writes have left
+    // the write queues and the transfer buffer. Those drain within a few
+    // cycles unless an older instruction holds a load return by WAW or WAR,
+    // so a load's slot counts as free only after a quiet spell in which
+    // nothing older was in flight.
+    function bit slot_known_free(int tag);
+      if (dvr_model_slot_busy(tag) != 0) return 0;
+      if (now - tag_retired_at[tag] < 32) return 0;
+      return !tag_load[tag] || tag_quiet[tag] >= 16;
+    endfunction
+
+    function void note_retired(instr_c ins, bit load);
+      tag_retired_at[ins.tag] = now;
+      tag_load[ins.tag] = load;
+      tag_seq[ins.tag] = ins.seq;
+      tag_quiet[ins.tag] = 0;
+    endfunction
+
+    function void quiet_tick(bit busy);
+      bit older;
+      for (int t = 0; t < 8; t++) begin
+        if (!tag_load[t]) continue;
+        older = busy;
+        foreach (inflight[i]) if (inflight[i].seq < tag_seq[t]) older = 1;
+        tag_quiet[t] = older ? 0 : tag_quiet[t] + 1;
+      end
+    endfunction
+
     // A commit and a kill of one tag in one cycle is ERR_COMMIT.
     function void commit_handshake();
       int err;
@@ -1247,6 +1435,7 @@ package dvr_tb_pkg;
       for (int i = inflight.size() - 1; i >= 0; i--)
       if (inflight[i].committed && inflight[i].finished) begin
         if (inflight[i].kind == K_LOAD && inflight[i].exp_err == 0) buffered.push_back(inflight[i]);
+        note_retired(inflight[i], inflight[i].kind == K_LOAD && inflight[i].exp_err == 0);
         inflight.delete(i);
         retire_count++;
         last_progress = now;
@@ -1337,24 +1526,86 @@ package dvr_tb_pkg;
       kill_offered = 0;
     endfunction
 
-    // Upper bound of the live undo entries of a lane: every group that an
-    // uncommitted speculative instruction has handed over.
+    // Live undo entries of a lane as the model counts them: the distinct
+    // (tag, group) pairs that open speculative tags wrote with a byte. Load
+    // returns count from their handshake, so this may exceed the block's.
     function int live_entries();
-      int n;
-      n = 0;
-      foreach (inflight[i])
-      if (inflight[i].spec_eff != 0 && !inflight[i].committed) n += inflight[i].saved.num();
-      return n;
+      return dvr_model_undo_live();
     endfunction
 
-    function void drain_fold();
-      if (kill_cycle >= 0) begin
-        drain_rollbacks++;
-        drain_sum += drain_cur;
-        if (drain_cur > drain_max) drain_max = drain_cur;
-        if (drain_cur > kill_bound) drain_over++;
+    // from the cycle after the kill handshake to rollback done, both in
+    function bit rollback_window();
+      return (kill_wait_rb && now > kill_cycle) || (rb_cycle > kill_cycle && now == rb_cycle);
+    endfunction
+
+    // A return that cannot leave the transfer buffer before the cycle after
+    // rollback done makes a read behind it eligible a cycle later still.
+    function bit return_window();
+      return (kill_wait_rb && now > kill_cycle) || (rb_cycle > kill_cycle && now <= rb_cycle + 1);
+    endfunction
+
+    // From the kill handshake to rollback done both readies stay low, and
+    // the issue stays held while restores drain. The rollback closes when
+    // s_kill_ready is high again.
+    function void rollback_track(bit kill_ready, bit drain, bit iss_ready);
+      if (!rb_open || now == kill_cycle) return;
+      if (drain) drain_cur++;
+      if (kill_wait_rb) begin
+        if (kill_ready)
+          fail($sformatf(
+               "s_kill_ready high %0d cycles after the %s of tag %0d, before rollback done",
+               now - kill_cycle,
+               kill_word(
+                   kill_fault
+               ),
+               kill_tag
+               ));
+        if (iss_ready)
+          fail($sformatf(
+               "s_iss_ready high %0d cycles after the %s of tag %0d, before rollback done",
+               now - kill_cycle,
+               kill_word(
+                   kill_fault
+               ),
+               kill_tag
+               ));
+        return;
       end
-      drain_cur = 0;
+      if (!kill_ready) begin
+        if (iss_ready && drain)
+          fail($sformatf(
+               "s_iss_ready high while the restores of the %s of tag %0d drain",
+               kill_word(
+                   kill_fault
+               ),
+               kill_tag
+               ));
+        return;
+      end
+      rb_open = 0;
+      drain_last = drain_cur;
+      drain_rollbacks++;
+      drain_sum += drain_cur;
+      if (drain_cur > drain_max) drain_max = drain_cur;
+      if (bound_min < 0 || kill_bound < bound_min) bound_min = kill_bound;
+      $display(
+          "CHECK rollback %s %s: %s of tag %0d at cycle %0d, live entries %0d, bound %0d, rollback done after %0d cycles, drain %0d cycles",
+          cfg_test, cfg_name, kill_word(kill_fault), kill_tag, kill_cycle, kill_live, kill_bound,
+          rb_last, drain_cur);
+      if (drain_cur > kill_bound) begin
+        drain_over++;
+        $display(
+            "PERF rollback_drain %s %s: drain of %0d cycles after the %s of tag %0d at cycle %0d is past the bound of %0d (%0d live entries / %0d banks + 6)",
+            cfg_test, cfg_name, drain_cur, kill_word(kill_fault), kill_tag, kill_cycle, kill_bound,
+            kill_live, cfg_banks);
+      end
+    endfunction
+
+    // one line per run for collection; the bound is the tightest of the run
+    function void rollback_summary();
+      if (rb_count == 0) return;
+      $display("PERF rollback %s %s done %0d drain %0d bound %0d", cfg_test, cfg_name, rb_max,
+               drain_max, bound_min);
     endfunction
 
     // s_kill_ready may stay low only while a rollback or a drain runs. One
@@ -1425,12 +1676,13 @@ package dvr_tb_pkg;
         return;
       end
 
-      drain_fold();
       kill_tag   = tag;
       kill_cycle = now;
       kill_live  = live_entries();
       kill_bound = kill_live / cfg_banks + 6;
       if (kill_live > live_max) live_max = kill_live;
+      rb_open   = 1;
+      drain_cur = 0;
       for (int i = inflight.size() - 1; i >= 0; i--)
       if (inflight[i].seq >= target.seq) begin
         inflight[i].killed = 1;
@@ -1438,6 +1690,7 @@ package dvr_tb_pkg;
       end
       if (kill_fault) begin
         fault_count++;
+        note_retired(target, 1);
         if (target.kind == K_LOAD) buffered.push_back(target);
         if (restart_faults && !target.manual) prog.push_front(restart(target, kill_index));
       end else begin
@@ -1482,8 +1735,9 @@ package dvr_tb_pkg;
              fault,
              vstart
              ));
-      latency = now - kill_cycle;
-      rb_last = latency;
+      latency  = now - kill_cycle;
+      rb_last  = latency;
+      rb_cycle = now;
       rb_count++;
       rb_sum += latency;
       if (latency > rb_max) rb_max = latency;
@@ -1587,8 +1841,13 @@ package dvr_tb_pkg;
       kill_cur = null;
       kill_raw = 0;
       kill_wait_rb = 0;
+      rb_open = 0;
       kill_offered = 0;
       kill_idle_refused = 0;
+      foreach (tag_load[t]) begin
+        tag_retired_at[t] = -1000;
+        tag_load[t] = 0;
+      end
       cmt_force = null;
       undo_refused = null;
       trap_ins = null;
@@ -1657,6 +1916,11 @@ package dvr_tb_pkg;
     longint st_iss_held_undo;
     longint st_undo_free;  // stall pulses while no issue is held
     longint st_ld_reserve;
+    int room_streak;
+    int room_prev[16];
+    instr_c room_held;
+    instr_c room_stalled;
+    longint room_checked;  // cycles the ready was held to the undo bound
 
     // drive
     bit d_rst_n;
@@ -1666,6 +1930,7 @@ package dvr_tb_pkg;
       int r;
       int a;
       int m;
+      void'($value$plusargs("test=%s", cfg_test));
       ec = new;
       ec.nsrc = 4 + cfg_nw;
       core = new;
@@ -1791,6 +2056,7 @@ package dvr_tb_pkg;
     // Called at every rising clock edge with the outputs of the cycle that
     // ends there. Requests for the next cycle are left in the d_ fields.
     function void step();
+      bit cmt_first;
       now++;
       if (in_rst_low) begin
         dvr_model_reset();
@@ -1804,11 +2070,19 @@ package dvr_tb_pkg;
         if (first_after_reset && core.d_iss_valid && !in_iss_ready)
           fail("the issue presented in the first cycle after reset was not taken");
         first_after_reset = 0;
+        undo_ready_check();
         core.kill_ready_check(in_kill_ready, in_perf_rollback, in_perf_drain);
-        core.kill_handshake(in_kill_ready);
         core.rollback_seen(in_rb_valid, in_rb_tag, in_rb_fault, in_rb_vstart);
+        core.rollback_track(in_kill_ready, in_perf_drain, in_iss_ready);
+
+        // A fault counts a commit of the next older tag in its cycle. Any
+        // other commit goes after the reads and writes of its cycle.
+        cmt_first = core.d_cmt_valid && core.d_kill_valid && core.d_kill_fault &&
+            core.d_kill_tag != core.d_cmt_tag;
+        if (cmt_first) core.commit_handshake();
+        core.kill_handshake(in_kill_ready);
         core.draining = in_perf_drain;
-        if (in_perf_drain) core.drain_cur++;
+        core.quiet_tick(core.kill_wait_rb || core.rb_open || in_perf_drain || in_perf_rollback);
         st_undo += in_undo_stall;
         count_load_reserve();
         foreach (rp[p]) begin
@@ -1830,7 +2104,7 @@ package dvr_tb_pkg;
         end else begin
           st_undo_free += in_undo_stall;
         end
-        core.commit_handshake();
+        if (!cmt_first) core.commit_handshake();
         core.issue_handshake(in_iss_ready);
         while (core.issued.size() != 0) dispatch(core.issued.pop_front());
         core.retire();
@@ -1886,6 +2160,56 @@ package dvr_tb_pkg;
       foreach (rp[p]) rp[p].drive();
       foreach (wp[p]) wp[p].drive(in_ld_tag_ready);
       ld.drive(in_ld_tag_ready);
+    endfunction
+
+    // A speculative issue with a destination, offered while every sub-log
+    // holds RES_BOUND(EMUL) free entries by the model's count, may be held
+    // only while its slot is busy or a rollback or drain runs. The block's
+    // count is registered and shows a release up to two cycles late, so the
+    // check starts three cycles after the last release or drain.
+    function void undo_ready_check();
+      instr_c ins;
+      bit fits;
+      bit freed;
+      int bound;
+      int room;
+      ins   = core.cur;
+      freed = 0;
+      for (int sub = 0; sub < undo_subs(); sub++) begin
+        room = dvr_model_undo_free(sub);
+        if (room > room_prev[sub]) freed = 1;
+        room_prev[sub] = room;
+      end
+      fits  = 0;
+      bound = -1;
+      if (core.d_iss_valid && ins != null && ins.spec_eff != 0 && ins.vd_en != 0 &&
+          !core.kill_wait_rb && !core.rb_open && !in_perf_drain && !in_perf_rollback &&
+          core.d_iss_tag == dvr_model_expected_tag() && core.slot_known_free(
+              core.d_iss_tag
+          )) begin
+        bound = ins.dest_bound();
+        if (bound >= 0) fits = core.room_fits(bound);
+      end
+      room_streak = (fits && !freed) ? room_streak + 1 : 0;
+      if (!core.room_check || room_streak < 2) return;
+      room_checked++;
+      if (!in_iss_ready && ins != room_held)
+        fail($sformatf(
+             "s_iss_ready low for a speculative issue of tag %0d while every undo sub-log has had at least its RES_BOUND of %0d free entries for %0d cycles: %s",
+             core.d_iss_tag,
+             bound,
+             room_streak + 1,
+             ins.text()
+             ));
+      if (in_undo_stall && ins != room_stalled)
+        fail($sformatf(
+             "m_perf_iss_undo_stall high for tag %0d while every undo sub-log has had at least its RES_BOUND of %0d free entries for %0d cycles",
+             core.d_iss_tag,
+             bound,
+             room_streak + 1
+             ));
+      if (!in_iss_ready) room_held = ins;
+      if (in_undo_stall) room_stalled = ins;
     endfunction
 
     // Requests that must be refused, mixed into live traffic. Only tags of
@@ -2044,7 +2368,6 @@ package dvr_tb_pkg;
       end
 
       if (core.kill_cycle >= 0) begin
-        core.drain_fold();
         $display(
             "PERF %s %s: rollbacks %0d of %0d kills and %0d faults, rollback done mean %0.2f max %0d cycles, %0d beyond the bound, drain mean %0.2f max %0d cycles, %0d beyond the bound, live entries at most %0d",
             test, cfg_name, core.rb_count, core.kill_count, core.fault_count,
@@ -2053,6 +2376,10 @@ package dvr_tb_pkg;
             (core.drain_rollbacks != 0) ? real'(core.drain_sum) / real'(core.drain_rollbacks) : 0.0,
             core.drain_max, core.drain_over, core.live_max);
       end
+      core.rollback_summary();
+      $display(
+          "CHECK %s %s: a speculative issue was offered with RES_BOUND free entries in every sub-log for three cycles or more in %0d cycles",
+          test, cfg_name, room_checked);
 
       // refused reads are granted but raise no grant pulse
       if (check_perf_sum && gok != pg)

@@ -6,44 +6,28 @@
 
   task automatic undo_stop(string msg);
     fail(msg);
+    env.core.rollback_summary();
     $error("%s %s %0d stopped during %s", test_name, cfg_name, seed, phase);
     $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);
   endtask
 
-  // BANK MAP
-  function automatic int bank_of(int reg_num, int group);
-    int shift;
-    int value;
-    int skew;
-    shift = 0;
-    while ((WPR << (shift + 1)) <= BANKS) shift++;
-    value = reg_num >> shift;
-    skew  = 0;
-    while (value > 0) begin
-      skew += value % BANKS;
-      value /= BANKS;
-    end
-    return (reg_num * WPR + group + skew) % BANKS;
-  endfunction
-
-  // undo entries in the fullest sub-log
-  function automatic int sub_log_need(int reg_num, int first, int last);
-    int count[16];
-    int sub;
-    int most;
-    foreach (count[s]) count[s] = 0;
-    for (int j = first; j <= last; j++) begin
-      sub = bank_of(reg_num + j / WPR, j % WPR) % UNDO_SUBS;
-      count[sub]++;
-    end
-    most = 0;
-    foreach (count[s]) if (count[s] > most) most = count[s];
-    return most;
-  endfunction
-
   // HELPERS
+  // Every register is written once, speculatively where a sub-log holds the
+  // whole LMUL 8 group, so that no test begins with an ERR_UNDO refusal.
+  task automatic undo_init_regs();
+    instr_c ins;
+    env.core.room_check = 1;
+    for (int r = 0; r < 32; r += 8) begin
+      ins = mk_load(r, 0, 0, 3, vlmax_of(0, 3));
+      ins.en_full_pct = 100;
+      ins.spec = sub_log_need(r, 0, 8 * WPR - 1) <= UNDO_SUB_DEPTH;
+      push(ins);
+    end
+    wait_idle("init");
+  endtask
+
   task automatic undo_setup();
-    init_regs();
+    undo_init_regs();
     env.set_idle(0, 0, 0);
     env.core.spec_pct = 100;
   endtask
@@ -137,29 +121,34 @@
       undo_stop($sformatf("the %s of tag %0d was withdrawn", kill_word(fault), target.tag));
   endtask
 
+  // until s_kill_ready is high again
   task automatic wait_drain(string what);
-    int quiet;
-    int left;
     phase = what;
-    quiet = 0;
-    left  = undo_wait_limit;
-    while (quiet < 4) begin
-      tick(1);
-      quiet = m_perf_drain ? 0 : quiet + 1;
-      left--;
+    for (int left = undo_wait_limit; env.core.rb_open; left--) begin
       if (left == 0) undo_stop("the restore drain does not end");
+      tick(1);
     end
   endtask
 
-  // eight words of one bank, or one word eight times
+  // Single-group writers of one sub-log are held once it has fewer than
+  // RES_BOUND(1) free entries, so a crowd is at most a sub-log deep.
+  function automatic int crowd_size();
+    int n;
+    n = UNDO_SUB_DEPTH - res_bound(0) + 1;
+    return (n < 8) ? n : 8;
+  endfunction
+
+  // words of one bank, or one word as many times
   function automatic void crowd_words(bit same, ref int words[$]);
     int bank;
+    int size;
+    size = crowd_size();
     words.delete();
     bank = bank_of(8, 0);
-    for (int r = 0; r < 32 && words.size() < 8; r++)
-    for (int g = 0; g < WPR && words.size() < 8; g++)
+    for (int r = 0; r < 32 && words.size() < size; r++)
+    for (int g = 0; g < WPR && words.size() < size; g++)
     if (same ? (r == 8 && g == 0) : bank_of(r, g) == bank) words.push_back(r * WPR + g);
-    while (words.size() < 8) words.push_back(words[0]);
+    while (words.size() < size) words.push_back(words[0]);
   endfunction
 
   task automatic crowd_issue(bit same, ref instr_c list[$], ref int words[$]);
@@ -339,12 +328,15 @@
   endtask
 
   // Even rounds kill the younger writer and odd rounds the committing one.
+  // The last two fault the younger writer, which the commit makes the
+  // oldest uncommitted in the same cycle.
   task automatic test_kill_at_commit();
     instr_c older;
     instr_c younger;
     instr_c target;
+    bit fault;
     undo_setup();
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 8; round++) begin
       env.core.hold_commit = 1;
       older = one_group_writer(8 + round % 4, round % WPR);
       younger = one_group_writer(16 + round % 4, 0);
@@ -353,9 +345,10 @@
       wait_issued();
       wait_closed(older, round % WPR, "writers before the kill");
       wait_closed(younger, 0, "writers before the kill");
-      target = (round % 2 == 0) ? younger : older;
+      fault = round >= 6;
+      target = (round % 2 == 0 || fault) ? younger : older;
       env.core.cmt_force = older;
-      undo_kill(target, 0, 0, "kill in the commit cycle");
+      undo_kill(target, fault, fault ? DBYTES / 2 : 0, "kill in the commit cycle");
       if (env.core.kill_cycle != env.core.cmt_cycle)
         undo_stop($sformatf(
                   "kill of tag %0d taken at cycle %0d, the commit of tag %0d at cycle %0d",
@@ -425,13 +418,78 @@
     end
   endtask
 
-  // Speculative LMUL 8 loads with commits held fill the undo log, and the
-  // next one is held with m_perf_iss_undo_stall until a commit frees it.
+  // LOG FULL
+  // free entries per sub-log after speculative loads of EMUL 2^emul at the
+  // bases of writers first to last
+  function automatic void log_room(int emul, int first, int last, int round, ref int room[16]);
+    int regs;
+    int groups;
+    int base;
+    regs   = (emul > 0) ? (1 << emul) : 1;
+    groups = (emul >= 0) ? (WPR << emul) : (WPR >> (-emul));
+    if (groups < 1) groups = 1;
+    foreach (room[s]) room[s] = UNDO_SUB_DEPTH;
+    for (int k = first; k <= last; k++) begin
+      base = log_base(emul, k, round);
+      for (int j = 0; j < groups; j++) room[bank_of(base+j/WPR, j%WPR)%UNDO_SUBS]--;
+    end
+  endfunction
+
+  function automatic int log_base(int emul, int k, int round);
+    int regs;
+    regs = (emul > 0) ? (1 << emul) : 1;
+    return ((k + round) * regs) % 32;
+  endfunction
+
+  function automatic bit log_fits(int emul, ref int room[16]);
+    for (int s = 0; s < UNDO_SUBS; s++) if (room[s] < res_bound(emul)) return 0;
+    return 1;
+  endfunction
+
+  // loads that issue with commits held before the ready rule holds the next
+  function automatic int log_fit(int emul, int round);
+    int room[16];
+    for (int k = 0; k < 7; k++) begin
+      log_room(emul, 0, k - 1, round, room);
+      if (!log_fits(emul, room)) return k;
+    end
+    return 7;
+  endfunction
+
+  // The widest destination that a sub-log holds whole, and several of it
+  // where the log has room for more than one.
+  function automatic int log_emul();
+    int groups;
+    int regs;
+    int pick;
+    int fit;
+    bit over;
+    pick = 99;
+    for (int emul = 3; emul >= -3; emul--) begin
+      groups = (emul >= 0) ? (WPR << emul) : (WPR >> (-emul));
+      if (groups < 1) groups = 1;
+      regs = (emul > 0) ? (1 << emul) : 1;
+      over = 0;
+      for (int r = 0; r + regs <= 32; r += regs)
+      if (sub_log_need(r, 0, groups - 1) > UNDO_SUB_DEPTH) over = 1;
+      if (over) continue;
+      fit = log_fit(emul, 0);
+      if (fit >= 2 && fit <= 6) return emul;
+      if (fit == 1 && pick == 99) pick = emul;
+    end
+    return pick;
+  endfunction
+
+  // Speculative loads with commits held fill the undo log, and the next one
+  // is held with m_perf_iss_undo_stall until commits free enough entries.
   task automatic test_log_full();
     instr_c ins;
     instr_c held;
-    int need;
+    instr_c loads[$];
+    int room[16];
+    int emul;
     int fit;
+    int frees;
     int issued;
     int left;
     int never;
@@ -440,16 +498,20 @@
     longint stall_cycles;
     longint free_stalls;
     undo_setup();
-    need = 0;
-    for (int r = 0; r < 32; r += 8)
-      if (sub_log_need(r, 0, 8 * WPR - 1) > need) need = sub_log_need(r, 0, 8 * WPR - 1);
-    fit = UNDO_SUB_DEPTH / need;
-    for (int round = 0; round < 2 && fit > 0 && fit < 4; round++) begin
+    emul = log_emul();
+    if (emul == 99) begin
+      fail("no destination shape fills the undo log with one to six loads at this build");
+      emul = 3;
+    end
+    for (int round = 0; round < 2 && emul != 99; round++) begin
+      fit = log_fit(emul, round);
       env.core.hold_commit = 1;
       issued = env.core.iss_count;
+      loads.delete();
       for (int k = 0; k <= fit; k++) begin
-        ins = mk_load(8 * ((k + round) % 4), 0, 0, 3, vlmax_of(0, 3));
+        ins = mk_load(log_base(emul, k, round), 0, 0, emul, vlmax_of(0, emul));
         ins.spec = 1;
+        loads.push_back(ins);
         push(ins);
       end
       held = ins;
@@ -462,12 +524,14 @@
       stall_cycles = env.st_iss_held_undo - stall_cycles;
       free_stalls  = env.st_undo_free - free_stalls;
       $display(
-          "CHECK log_full %s: %0d of %0d loads issued with commits held, %0d fit, issue held %0d of 50 cycles with %0d stall pulses",
-          cfg_name, env.core.iss_count - issued, fit + 1, fit, held_cycles, stall_cycles);
+          "CHECK log_full %s: %0d of %0d EMUL 2^%0d loads issued with commits held, %0d fit under RES_BOUND %0d of %0d entries, issue held %0d of 50 cycles with %0d stall pulses",
+          cfg_name, env.core.iss_count - issued, fit + 1, emul, fit, res_bound(emul),
+          UNDO_SUB_DEPTH, held_cycles, stall_cycles);
       if (env.core.iss_count - issued != fit)
         fail($sformatf(
-             "%0d speculative LMUL 8 loads issued with commits held, the undo log holds %0d",
+             "%0d speculative EMUL 2^%0d loads issued with commits held, the ready rule lets %0d issue",
              env.core.iss_count - issued,
+             emul,
              fit
              ));
       if (held_cycles != 50 || stall_cycles != held_cycles)
@@ -479,31 +543,42 @@
       if (free_stalls != 0)
         fail($sformatf("m_perf_iss_undo_stall in %0d cycles with no issue held", free_stalls));
 
-      // one commit frees the entries of the oldest load
-      if (held.seq < 0) begin
-        env.core.cmt_force = env.core.oldest_uncommitted();
-        left = 200;
+      // commits of the oldest loads free their entries
+      frees = 1;
+      while (frees < fit) begin
+        log_room(emul, frees, fit - 1, round, room);
+        if (log_fits(emul, room)) break;
+        frees++;
+      end
+      for (int k = 0; k < frees && held.seq < 0; k++) begin
+        env.core.cmt_force = loads[k];
+        tick(1);
+        left = (k == frees - 1) ? 200 : 20;
         while (held.seq < 0 && left > 0) begin
           tick(1);
           left--;
         end
-        if (held.seq < 0) fail("a commit did not release the undo log");
-        else
-          $display(
-              "CHECK log_full %s: held load issued %0d cycles after the commit",
-              cfg_name,
-              held.issue_cycle - env.core.cmt_cycle
-          );
+        if (held.seq >= 0 && k < frees - 1)
+          fail($sformatf(
+               "the held load issued after %0d commits, %0d needed to free RES_BOUND %0d entries",
+               k + 1,
+               frees,
+               res_bound(
+                   emul
+               )
+               ));
       end
+      if (held.seq < 0) fail($sformatf("%0d commits did not release the undo log", frees));
+      else
+        $display(
+            "CHECK log_full %s: held load issued %0d cycles after commit %0d",
+            cfg_name,
+            held.issue_cycle - env.core.cmt_cycle,
+            frees
+        );
       env.core.hold_commit = 0;
       check_state("the undo log released");
     end
-    if (fit == 0 || fit >= 4)
-      fail($sformatf(
-           "an LMUL 8 destination takes %0d of %0d entries, so the log cannot be filled by four",
-           need,
-           UNDO_SUB_DEPTH
-           ));
 
     // a destination that no sub-log can hold
     never = -1;
@@ -532,23 +607,52 @@
     check_state("the loads sent without the flag");
   endtask
 
-  // Eight single-group writers in one bank are killed from the oldest.
+  // Single-group writers in one bank, as many as the sub-log takes, are
+  // killed from the oldest. Where that is one writer, the widest destination
+  // that fits is written whole and killed as well.
   task automatic test_crowded_rollback();
     instr_c list[$];
     int words[$];
+    instr_c wide;
+    int emul;
+    int groups;
+    int rounds;
+    string what;
     undo_setup();
-    for (int round = 0; round < 4; round++) begin
-      crowd_issue(round % 2, list, words);
-      undo_kill(list[0], 0, 0, "kill of the crowded writers");
+    rounds = (crowd_size() < 8) ? 6 : 4;
+    for (int round = 0; round < rounds; round++) begin
+      if (round < 4) begin
+        crowd_issue(round % 2, list, words);
+        undo_kill(list[0], 0, 0, "kill of the crowded writers");
+        groups = list.size();
+      end else begin
+        emul = -3;
+        for (int e = 3; e >= -3 && emul == -3; e--)
+        if (res_bound(e) >= sub_log_need(0, 0, ((e >= 0) ? (WPR << e) : (WPR >> (-e))) - 1))
+          emul = e;
+        groups = (emul >= 0) ? (WPR << emul) : (WPR >> (-emul));
+        if (groups < 1) groups = 1;
+        env.core.hold_commit = 1;
+        wide = mk_load(0, 0, 0, emul, vlmax_of(0, emul));
+        wide.spec = 1;
+        wide.en_full_pct = 100;
+        push(wide);
+        wait_issued();
+        for (int g = 0; g < groups; g++) wait_closed(wide, g, "widest speculative writer");
+        undo_kill(wide, 0, 0, "kill of the widest writer");
+      end
       wait_drain("crowded drain");
+      if (round >= 4) what = $sformatf("%0d groups of one writer from v0", groups);
+      else if (round % 2) what = $sformatf("one word written by %0d writers", groups);
+      else what = $sformatf("%0d words of bank %0d", groups, bank_of(8, 0));
       $display(
-          "PERF crowded_rollback %s: %s in bank %0d, live entries %0d, bound %0d cycles, rollback done after %0d cycles, drain %0d cycles (%s the bound)",
-          cfg_name, (round % 2) ? string'("one word written eight times") : string'("eight words"),
-          bank_of(8, 0), env.core.kill_live, env.core.kill_bound, env.core.rb_last,
-          env.core.drain_cur,
-          (env.core.drain_cur <= env.core.kill_bound) ? string'("within") : string'("beyond"));
-      if (env.core.kill_live != 8)
-        fail($sformatf("the crowded writers handed over %0d groups, not 8", env.core.kill_live));
+          "PERF crowded_rollback %s: %s, live entries %0d, bound %0d cycles, rollback done after %0d cycles, drain %0d cycles (%s the bound)",
+          cfg_name, what, env.core.kill_live, env.core.kill_bound, env.core.rb_last,
+          env.core.drain_last,
+          (env.core.drain_last <= env.core.kill_bound) ? string'("within") : string'("beyond"));
+      if (env.core.kill_live != groups)
+        fail($sformatf(
+             "the killed writers handed over %0d groups, not %0d", env.core.kill_live, groups));
       env.core.hold_commit = 0;
       check_state("the crowded rollback");
     end
@@ -722,10 +826,15 @@
     int n;
     int idle;
     n = default_count();
+
+    // At the narrow build every destination of more than one group per
+    // sub-log is refused, killed and sent again, so fewer instructions fit
+    // in the run time.
+    if (cfg_name == "narrow") n = 1500;
     void'($value$plusargs("n=%d", n));
     idle = 15;
     void'($value$plusargs("idle=%d", idle));
-    init_regs();
+    undo_init_regs();
     env.set_idle(idle, idle, idle);
     env.core.kill_en = 1;
     env.core.fault_en = 1;
@@ -776,5 +885,31 @@
       env.core.raw_kill(plain.tag, 0, 0, ERR_KILL);
       while (env.core.kill_pending()) tick(1);
       check_state("refused kills");
+    end
+
+    // faults of the oldest uncommitted tag at an element out of range
+    for (int round = 0; round < 2; round++) begin
+      env.core.hold_commit = 1;
+      if (round == 0) begin
+        plain = one_group_writer(8, 0);
+      end else begin
+        plain = mk_op(K_MASK, 4, 16, 24, 0, 0, vlmax_of(0, 0));
+        plain.vd_eew = 4;
+        plain.spec = 1;
+      end
+      push(plain);
+      wait_issued();
+      for (int g = plain.dlo; g <= plain.dhi; g++)
+      wait_closed(plain, g, "writer before the faults");
+      refused = env.core.refused_kills;
+      phase   = "refused faults";
+      env.core.raw_kill(plain.tag, 1, plain.vl, ERR_KILL);
+      while (env.core.kill_pending()) tick(1);
+      env.core.raw_kill(plain.tag, 1, (round == 0) ? plain.vl + 1 : 4, ERR_KILL);
+      while (env.core.kill_pending()) tick(1);
+      if (env.core.refused_kills - refused != 2)
+        fail($sformatf("%0d of 2 faults out of range refused", env.core.refused_kills - refused));
+      env.core.hold_commit = 0;
+      check_state("faults out of range");
     end
   endtask

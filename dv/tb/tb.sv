@@ -882,9 +882,14 @@ module tb #(
     tick(100);
   endtask
 
+  // Every load here is speculative, and at one lane one LMUL 8 destination
+  // fills a sub-log, so the younger load issues only once the older one has
+  // committed. Commits come quickly to keep the rounds' timing.
   task automatic test_buffer_drain();
     init_regs();
     env.set_idle(0, 0, 0);
+    env.core.slow_cmt_pct = 0;
+    env.core.cmt_max = 4;
     tick(100);
     drain_round(0, 0, 0, 0, 0);
     drain_round(1, 1, 0, 0, 0);
@@ -1397,6 +1402,7 @@ module tb #(
   endtask
 
   `include "tests_undo.svh"
+  `include "tests_xlane.svh"
 
   // RUN
   initial begin
@@ -1420,6 +1426,7 @@ module tb #(
     else if (VLEN == 128 && LANES == 1) cfg_name = "lane1";
     else if (VLEN == 8192 && LANES == 16) cfg_name = "wide";
     else if (VLEN == 512 && ELEN == 32) cfg_name = "elen32";
+    else if (VLEN == 1024 && LANES == 1 && BANKS == 16) cfg_name = "narrow";
     else cfg_name = "custom";
     rng_seed(seed);
     dvr_model_init(VLEN, LANES, BANKS, ELEN, NR, NW, UNDO_DEPTH, NREGS);
@@ -1455,6 +1462,13 @@ module tb #(
       "rollback_reset": test_rollback_reset();
       "random_spec": test_random_spec();
       "kill_errors": test_kill_errors();
+      "xlane_slide": test_xlane_slide();
+      "xlane_gather": test_xlane_gather();
+      "xlane_reduction": test_xlane_reduction();
+      "r2_xlane_bank": test_r2_xlane_bank();
+      "xlane_hazards": test_xlane_hazards();
+      "xlane_kill": test_xlane_kill();
+      "xlane_errors": test_xlane_errors();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

@@ -459,10 +459,23 @@ module dvr_formal_props #(
   logic [LANE_BYTES-1:0] bank_be;
   logic [LANE_BITS-1:0] write_mask;
 
-  assign bank_hit = bank_wr_en[watch_bank] && bank_wr_row[watch_bank*ROW_W+:ROW_W] == watch_row;
+  // A restore also writes the bank, ahead of the queue head, and is no queued
+  // write. The head can wait for its save or behind a restore, so the latency
+  // bound counts the queue's pops, not cycles.
+  logic [BANKS-1:0] restore_take;
+  logic [BANKS-1:0] queue_pop;
+  logic killed_q;  // a rollback has dropped queued writes since reset
+
+  assign restore_take = g_lane[0].u_lane.u_wrbuf.restore_valid &
+      g_lane[0].u_lane.u_wrbuf.restore_ready;
+  assign queue_pop = g_lane[0].u_lane.u_wrbuf.wq_pop;
+  assign bank_hit = bank_wr_en[watch_bank] && !restore_take[watch_bank] &&
+      bank_wr_row[watch_bank*ROW_W+:ROW_W] == watch_row;
   assign bank_data = bank_wr_data[watch_bank*LANE_BITS+:LANE_BITS];
   assign bank_be = bank_wr_be[watch_bank*LANE_BYTES+:LANE_BYTES];
-  assign write_pick = pick_write && !write_valid_q && (|wr_hit || |tb_hit);
+  // The watched queue write and load return stop at the first rollback,
+  // since the watch keeps no count of the entries a kill drops.
+  assign write_pick = pick_write && !killed_q && !write_valid_q && (|wr_hit || |tb_hit);
 
   always_comb begin
     pick_tag  = '0;
@@ -502,7 +515,7 @@ module dvr_formal_props #(
   logic [LANE_BYTES-1:0] leave_be;
 
   assign load_push = ld_push && s_ld_tag == watch_ld_tag && s_ld_group == watch_ld_group;
-  assign load_pick = pick_load && !load_valid_q && load_push;
+  assign load_pick = pick_load && !killed_q && !load_valid_q && load_push;
 
   // Returns of one group share a bank, so at most one of them leaves per cycle
   always_comb begin
@@ -550,6 +563,7 @@ module dvr_formal_props #(
       op_en_q <= 1'b0;
       queued_q <= '0;
       write_valid_q <= 1'b0;
+      killed_q <= 1'b0;
       held_q <= '0;
       load_valid_q <= 1'b0;
       grant_d1_q <= '0;
@@ -608,7 +622,7 @@ module dvr_formal_props #(
         write_data_q <= pick_data;
         write_be_q <= pick_be;
       end else if (write_valid_q) begin
-        write_age_q <= write_age_q + 1'b1;
+        write_age_q <= write_age_q + CNT_W'(queue_pop[watch_bank]);
         if (bank_hit) begin
           if (write_ahead_q == '0) begin
             write_valid_q <= 1'b0;
@@ -629,6 +643,12 @@ module dvr_formal_props #(
           load_valid_q <= 1'b0;
         end
         load_ahead_q <= load_ahead_q - 1'b1;
+      end
+
+      if (kill_valid) begin
+        killed_q <= 1'b1;
+        write_valid_q <= 1'b0;
+        load_valid_q <= 1'b0;
       end
 
       // Responses and waits
@@ -710,7 +730,7 @@ module dvr_formal_props #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rd_valid == grant_d3_q && m_rd_err == drop_d3_q);
   a_queue_no_extra :
-  assert property (@(posedge clk) disable iff (!rst_n) !bank_hit || queued_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) killed_q || !bank_hit || queued_q != '0);
   a_queue_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(write_valid_q && bank_hit && write_ahead_q == '0) ||
@@ -719,7 +739,7 @@ module dvr_formal_props #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !write_valid_q || write_age_q <= CNT_W'(WQ_DEPTH));
   a_buffer_no_extra :
-  assert property (@(posedge clk) disable iff (!rst_n) !load_leave || held_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) killed_q || !load_leave || held_q != '0);
   a_buffer_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(load_valid_q && load_leave && load_ahead_q == '0) ||

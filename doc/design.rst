@@ -25,6 +25,7 @@ port readies, and a bound checker asserts that all lanes agree.
     | dvr_lane 0     |     | dvr_lane 1     | ... | dvr_lane L-1   |
     |  dvr_rdarb     |     |                |     |                |
     |  dvr_wrbuf     |     |                |     |                |
+    |  dvr_undo      |     |                |     |                |
     |  dvr_bank x B  |     |                |     |                |
     +----------------+     +----------------+     +----------------+
           64 bits              64 bits                 64 bits  -> DLEN
@@ -48,6 +49,9 @@ dvr_ready   1 in dvr_chain            next-cycle RAW readiness of every read
 dvr_tbflag  1 in dvr_chain            WAW and WAR flags of the transfer buffer
                                       entries, from flops
 dvr_byteen  NW + 1 in dvr_chain       byte enables of one destination group
+dvr_spec    1 in dvr_chain            kill and fault checks, commit and kill
+                                      commands to the lanes, reservations, save
+                                      flags
 dvr_lane    LANES                     structural slice
 dvr_rdarb   1 per lane                read arbitration, bank read, bypass merge,
                                       port alignment
@@ -55,6 +59,8 @@ dvr_wrbuf   1 per lane                bank write queues, load transfer buffer,
                                       bank write, bypass overlay
 dvr_undo    1 per lane                undo log: saves, reservations, rollback
                                       marking, restore drain
+dvr_xlane   1, not yet instanced      cross-lane port: window decode, held
+                                      upper group, grants, byte funnel
 dvr_bank    BANKS per lane            1R1W bank with byte enables
 dvr_ram     1 per bank                RAM wrapper, flops or a register-file macro
 ==========  ========================  =============================================
@@ -169,7 +175,9 @@ Saves
 A write needs a save when its tag is speculative and uncommitted, the group's
 touched bit is clear and a byte is enabled in some lane. The flag
 (``wr_save``) and the destination group (``wr_group``) travel with the write
-into its bank queue, and the touched bit is set when the write is accepted.
+into its bank queue, and the touched bit is set when a write with a byte
+enabled in some lane is accepted, so a first write with every element
+disabled does not use up the save.
 A load return gets its flag (``ld_save``) when it is pushed into the transfer
 buffer, which is safe because returns of one (tag, group) leave in arrival
 order. The flags are computed from the request fields in parallel with the
@@ -197,13 +205,17 @@ Reservations
 ~~~~~~~~~~~~
 
 ``s_iss_ready`` must not wait for the full reservation count, which is a
-population count over the destination's body. It compares the smallest room
+population count over the destination's body. The ready is also low in a
+cycle with ``s_kill_valid`` high, so no issue is taken in a kill cycle. It compares the smallest room
 of lane 0's sub-logs (``reserve_room``, from flops) against a constant table
 ``RES_BOUND[EMUL]``: the largest count one sub-log can need for a whole
 destination register group of that EMUL at any base register, capped at
-SUB_DEPTH. The exact counts per sub-log (``reserve_need``) are computed from
-the bank map in the issue cycle and only go into the reservation flops of the
-logs and the ERR_UNDO check, which both end in flops. ERR_UNDO is raised when
+SUB_DEPTH. The exact counts per sub-log are computed from the bank map in
+the issue cycle into flops, and reach the logs as ``reserve_take``,
+``reserve_tag`` and ``reserve_need`` one cycle after the handshake, for an
+issue without error only. In that cycle the ready compares the room less the
+registered need against the bound, so the reservation on its way is counted.
+The ERR_UNDO check also ends in a flop. ERR_UNDO is raised when
 one exact count exceeds SUB_DEPTH. The cap keeps such an instruction from
 waiting forever, since it is taken once every sub-log is empty enough.
 
@@ -222,9 +234,14 @@ drives to every lane:
   bytes of that group from o up.
 
 In k + 1 the lanes drop every queue and buffer entry of a tag in
-``kill_set`` and block the bank write of such a head. For the faulting tag
-they drop entries of groups above ``kill_group``, clear the ``kill_be`` bytes
-of entries of ``kill_group``, and clear the save flags of all its entries.
+``kill_set`` and block the bank write of such a head, except for the faulting
+tag of a fault, which is in ``kill_set`` but keeps its entries below the
+fault. The lanes drop its entries of groups above ``kill_group``, clear the
+``kill_be`` bytes of its entries of ``kill_group`` and clear the save flags of
+all its entries. An entry of ``kill_group`` is never dropped, even when the
+trim leaves it no byte in this lane, because the lanes must keep the same
+entries. A head of the faulting tag that writes in k + 1 writes the trimmed
+bytes.
 The undo log marks its entries restore-pending in the same cycle and raises
 ``rb_done`` RB_LATENCY cycles later.
 
@@ -365,67 +382,92 @@ dvr_chain
 ``clk``, ``rst_n``, and every issue, commit and kill port of the top with the
 top's names. Also:
 
-====================  ====  ===============  ====================================
-port                  dir   width            meaning
-====================  ====  ===============  ====================================
-rd_valid              in    NR               top's s_rd_valid
+====================  ====  =================  ==================================
+port                  dir   width              meaning
+====================  ====  =================  ==================================
+rd_valid              in    NR                 top's s_rd_valid
 rd_tag                in    NR x 3
 rd_opnd               in    NR x 2
 rd_group              in    NR x GRP_W
-rd_req                out   NR               valid, no error, RAW clear
-rd_drop               out   NR               valid with a protocol error
-rd_err_code           out   NR x 4           code for rd_drop
-rd_hazard             out   NR               valid, no error, RAW not clear
-rd_bank               out   NR x BANK_W      bank of the requested group
-rd_row                out   NR x ROW_W       row of the requested group
-rd_age                out   NR x 3           age rank of the tag
-rd_grant              in    NR               lane 0's grants (rd_req or rd_drop)
-wr_valid              in    NW               top's s_wr_valid
+rd_req                out   NR                 valid, no error, RAW clear
+rd_drop               out   NR                 valid with a protocol error
+rd_err_code           out   NR x 4             code for rd_drop
+rd_hazard             out   NR                 valid, no error, RAW not clear
+rd_bank               out   NR x BANK_W        bank of the requested group
+rd_row                out   NR x ROW_W         row of the requested group
+rd_age                out   NR x 3             age rank of the tag
+rd_grant              in    NR                 lane 0's grants (rd_req or
+                                               rd_drop)
+wr_valid              in    NW                 top's s_wr_valid
 wr_tag                in    NW x 3
 wr_group              in    NW x GRP_W
 wr_elem_en            in    NW x DBYTES
 wr_last               in    NW
-wr_req                out   NW               valid, no error, WAW and WAR clear
-wr_drop               out   NW               valid with a protocol error
+wr_req                out   NW                 valid, no error, WAW and WAR
+                                               clear, no rollback
+wr_drop               out   NW                 valid with a protocol error
 wr_bank               out   NW x BANK_W
 wr_row                out   NW x ROW_W
 wr_age                out   NW x 3
-wr_be                 out   NW x DBYTES      byte enables of the whole group
-wr_accept             in    NW               lane 0's accepts of wr_req
-ld_valid              in    1                top's s_ld_valid
+wr_be                 out   NW x DBYTES        byte enables of the whole group
+wr_save               out   NW                 the write needs a save
+wr_accept             in    NW                 lane 0's accepts of wr_req
+ld_valid              in    1                  top's s_ld_valid
 ld_tag                in    3
 ld_group              in    GRP_W
 ld_elem_en            in    DBYTES
 ld_last               in    1
-ld_push               out   1                return taken into the buffer
-ld_drop               out   1                return refused with an error
+ld_push               out   1                  return taken into the buffer
+ld_drop               out   1                  return refused with an error
 ld_bank               out   BANK_W
 ld_row                out   ROW_W
 ld_be                 out   DBYTES
-ld_tag_ready          out   8                top's m_ld_tag_ready
-tb_free               in    4                lane 0's free buffer entries, 0 to 8
-tb_valid              in    8                lane 0's buffer entries
+ld_save               out   1                  the pushed return needs a save
+ld_tag_ready          out   8                  top's m_ld_tag_ready
+tb_free               in    4                  lane 0's free buffer entries,
+                                               0 to 8
+tb_valid              in    8                  lane 0's buffer entries
 tb_alloc              in    8
 tb_tag                in    8 x 3
 tb_group              in    8 x GRP_W
 tb_last               in    8
-tb_clear              out   8                entry in flight with WAW and WAR
-                                             clear, from flops
-tb_leave              in    8                lane 0's entries leaving
-tag_busy              in    8                lane 0 holds a write of the tag
-head_tag              out   3                oldest tag in flight
-err_valid             out   NSRC             top's m_err_valid
+tb_clear              out   8                  entry in flight with WAW and WAR
+                                               clear, from flops
+tb_leave              in    8                  lane 0's entries leaving
+tag_busy              in    8                  lane 0 holds a write of the tag
+head_tag              out   3                  oldest tag in flight
+cmt_valid             out   1                  applied commit, from a flop
+cmt_tag               out   3
+kill_valid            out   1                  accepted kill or fault, from a
+                                               flop
+kill_tag              out   3
+kill_fault            out   1
+kill_set              out   8
+kill_group            out   GRP_W
+kill_be               out   DBYTES             lane l takes bits 8l to 8l + 7
+reserve_ask           out   1                  speculative issue with a
+                                               destination offered
+reserve_take          out   1                  last cycle's issue without error,
+                                               from a flop
+reserve_tag           out   3                  from a flop
+reserve_need          out   NSUB x UNDO_CNT_W  from a flop
+reserve_room          in    NSUB x UNDO_CNT_W  lane 0's free entries per sub-log
+rb_busy               in    1                  lane 0's rollback running
+rb_done               in    1                  lane 0's rollback done
+drain_busy            in    1                  lane 0's drain running
+tag_held              in    8                  lane 0's undo entries by tag
+err_valid             out   NSRC               top's m_err_valid
 err_code              out   NSRC x 4
 err_tag               out   NSRC x 3
-perf_iss_undo_stall   out   1
-perf_rollback         out   1
-perf_drain            out   1
-====================  ====  ===============  ====================================
+perf_iss_undo_stall   out   1                  issue held only by the
+                                               reservation bound
+====================  ====  =================  ==================================
 
 ``s_iss_ready``, ``rd_*``, ``wr_*`` and ``ld_push`` are low while ``rst_n`` is
 low. ``ld_push`` is ``ld_valid & ld_tag_ready[ld_tag]`` for a return with no
-error. The top drives ``s_wr_ready = wr_accept | wr_drop`` and
-``s_ld_ready = ld_push | ld_drop``.
+error. The top drives ``s_wr_ready = wr_accept | wr_drop``,
+``s_ld_ready = ld_push | ld_drop``, ``m_rb_valid`` from ``rb_done`` and the
+rollback and drain events from lane 0's ``rb_busy`` and ``perf_drain``.
 
 ``tb_clear[e]`` is set in the cycle after entry e held a return of a tag in
 flight, clear of WAW and WAR, and was not leaving, or was written by a push
@@ -433,6 +475,23 @@ whose tag was in flight and clear of WAW and WAR.
 Every entry that leaves with ``tb_last`` set closes its group, and several
 can leave in one cycle. The slot flags, closed bitmaps, operand pointers and
 RAW flops are reset, while register numbers, maps and body bounds are not.
+
+The speculation logic sits in ``dvr_spec``. ``wr_req`` and ``tb_clear`` are
+forced low while a kill is recorded and while ``rb_busy`` or ``rb_done`` is
+high, so the hold covers the cycle of rollback done. Both hold signals are
+flops, which keeps the kill off the write-accept path. A kill of T frees T
+and every younger slot in the handshake cycle, and a write or load return of
+such a tag that is refused in that cycle is not reported. A write of such a
+tag that is accepted in that cycle enters its queue and is dropped by the
+lanes in the next cycle, when ``kill_set`` arrives.
+
+The reservation bound is a four-entry table, one per EMUL of 1, 2, 4 and 8,
+built at elaboration by a constant function over every aligned base
+register. Each entry is compared with every sub-log's room, less a
+reservation still on its way, so the request only selects one of four
+flags. A fractional EMUL uses the EMUL 1 entry and a reserved code the EMUL 8
+entry. The exact counts come from one bank map per destination group and a
+count per sub-log.
 
 dvr_rdarb
 ~~~~~~~~~
@@ -449,7 +508,12 @@ rd_bank               in    NR x BANK_W
 rd_row                in    NR x ROW_W
 rd_age                in    NR x 3
 rd_grant              out   NR               grants, stage 1
-bank_rd_en            out   BANKS            stage 2 bank reads
+save_req              in    BANKS            save of the bank's queue head, from
+                                             dvr_wrbuf
+save_row              in    BANKS x ROW_W
+save_age              in    BANKS x 3        age rank of the save's tag
+save_win              out   BANKS            the save won its bank, stage 1
+bank_rd_en            out   BANKS            stage 2 bank reads, ports and saves
 bank_rd_row           out   BANKS x ROW_W
 bank_rd_data          in    BANKS x 64       registered bank output, stage 3
 byp_row               out   BANKS x ROW_W    row read in stage 2
@@ -460,6 +524,16 @@ resp_data             out   NR x 64
 resp_err              out   NR
 resp_err_code         out   NR x 4
 ====================  ====  ===============  ====================================
+
+The save of bank b is one more requester of bank b. It ranks as a request
+that has never waited and comes after every port, so it loses every tie and
+never beats an urgent request. A bank won by a save is read in stage 2 at
+``save_row`` and steers no port, and the old word is on ``bank_rd_data`` in
+stage 3, where the undo log takes it. Because a save can take the bank only
+while a port request is not yet urgent, a port request still waits at most
+2 x NR - 1 cycles. Without saves the longest wait is 2 x NR - 2.
+``save_win`` depends on the read requests of the same cycle, like
+``rd_grant``.
 
 dvr_wrbuf
 ~~~~~~~~~
@@ -502,22 +576,82 @@ bank_wr_be            out   BANKS x 8
 byp_row               in    BANKS x ROW_W    from dvr_rdarb
 byp_data              out   BANKS x 64       queued bytes of that row
 byp_be                out   BANKS x 8
+wr_save               in    NW               the write needs a save
+wr_group              in    NW x GRP_W       destination group J of the write
+ld_save               in    1                the pushed return needs a save
+cmt_valid             in    1                commit, from the scoreboard
+cmt_tag               in    3
+kill_valid            in    1                rollback, from the scoreboard
+kill_tag              in    3
+kill_fault            in    1
+kill_set              in    8
+kill_group            in    GRP_W
+kill_be               in    8                this lane's restored bytes
+save_req              out   BANKS            the queue head asks for a save
+save_tag              out   BANKS x 3
+save_row              out   BANKS x ROW_W
+save_group            out   BANKS x GRP_W
+save_age              out   BANKS x 3        age rank of the head's tag
+save_grant            in    BANKS            from dvr_undo, the head writes in
+                                             the next cycle
+restore_valid         in    BANKS            restore offered by dvr_undo
+restore_row           in    BANKS x ROW_W
+restore_data          in    BANKS x 64
+restore_be            in    BANKS x 8
+restore_ready         out   BANKS            the restore is written now
 ====================  ====  ===============  ====================================
 
-``tag_busy``, ``tb_valid``, ``tb_tag``, ``tb_group`` and ``tb_last`` depend
-only on flops, and ``tb_alloc`` only on ``ld_push`` and flops. ``tb_leave``
-depends on the write-port requests of the same cycle. An accepted write enters
-its bank queue at the end of the cycle and a pushed return enters the buffer
-at the end of the cycle. Several entries can leave in one cycle, one per bank.
+Every queue and buffer entry carries its save flag and destination group. A
+head without its flag writes the bank in the cycle it reaches the head. A head
+with its flag raises ``save_req`` and waits, and the queue behind it waits.
+Once the save is granted, the head writes and leaves in the next cycle, which
+is the cycle the save reads the old word. A restore offered by ``dvr_undo`` is
+written ahead of the head. The one exception is a granted head's write cycle,
+when ``restore_ready`` is low and the restore waits a cycle. Since the undo
+log grants no save to a bank offered a restore, a restore waits at most one
+cycle.
+
+Commit clears the save flags of its tag. A kill drops every entry of a tag in
+``kill_set`` and blocks the bank write of such a head in that cycle. For the
+faulting tag of a fault, entries of groups above ``kill_group`` are dropped,
+entries of ``kill_group`` lose their ``kill_be`` bytes (in the head's write of
+that cycle as well), and every save flag is cleared. The same rules apply to a
+write or return pushed in that cycle. A dropped push takes no queue or buffer
+entry, so ``tb_alloc`` stays low for it. A dropped queue entry keeps its place
+until it reaches the head and leaves in one cycle without a write.
+
+``save_req`` is not raised for a tag killed in that cycle or for a bank that
+is offered a restore, so that no read slot goes to a save the log would
+refuse. ``tag_busy`` also covers a granted save until the cycle it lands, two
+cycles after the grant.
+
+``tag_busy``, ``tb_valid``, ``tb_tag``, ``tb_group``, ``tb_last`` and
+``restore_ready`` depend only on flops. ``tb_alloc`` depends on ``ld_push``,
+the kill inputs and flops, and ``save_req`` on the kill and restore inputs and
+flops. ``tb_leave`` depends on the write-port requests of the same cycle. An
+accepted write enters its bank queue at the end of the cycle and a pushed
+return enters the buffer at the end of the cycle. Several entries can leave in
+one cycle, one per bank.
 
 dvr_lane
 ~~~~~~~~
 
-Structural. It takes the broadcast control inputs of ``dvr_rdarb`` and
-``dvr_wrbuf`` with the lane's own 8-bit slice of every byte-enable bus and its
-own 64-bit slice of every data bus, and returns the outputs of both units.
-Banks are instances ``g_bank[b].u_bank`` and units are ``u_rdarb`` and
-``u_wrbuf``. The top names lanes ``g_lane[l].u_lane``.
+Structural. It takes the broadcast control inputs of ``dvr_rdarb``,
+``dvr_wrbuf`` and ``dvr_undo`` with the lane's own 8-bit slice of every
+byte-enable bus and its own 64-bit slice of every data bus, and returns the
+outputs of the three units. The ports of table "Lane signals" go to
+``dvr_wrbuf`` and ``dvr_undo`` under the same names. Banks are instances
+``g_bank[b].u_bank`` and units are ``u_rdarb``, ``u_wrbuf`` and ``u_undo``.
+The top names lanes ``g_lane[l].u_lane``.
+
+The save request of each queue head goes to ``dvr_rdarb``, and ``dvr_undo``
+sees it only once it has won the bank's read slot. The grant of the undo log
+goes back to ``dvr_wrbuf``. A slot won by a save that the log then refuses is
+lost bandwidth, and nothing more. The bank outputs feed both the read stage 3
+and the undo log's ``save_data``, and the restores of the log go to the bank
+write path of ``dvr_wrbuf``. ``reserve_fit``, ``reserve_over`` and
+``perf_stall`` of ``dvr_undo`` are not used in the lane, because the
+scoreboard forms issue readiness and ERR_UNDO from ``reserve_room``.
 
 dvr_undo
 ~~~~~~~~
@@ -531,7 +665,7 @@ group J and state of every entry are flops, so each lookup below is a compare
 of all entries in parallel. An entry is free, live or restore-pending, and a
 free one is taken from the bitmap, lowest index first. All lanes take the same
 control inputs and keep the same entries. Only the saved words and the restore
-byte enables differ. The unit is not yet instanced in ``dvr_lane``.
+byte enables differ.
 
 With every speculative issue that has a destination, the scoreboard sends the
 number of body groups whose bank falls in each sub-log (``reserve_need``).
@@ -547,12 +681,14 @@ made in one cycle is already counted in the next. The room is therefore a
 lower bound, and a save never waits for space.
 
 A queue head whose write needs a save raises ``save_req`` with its tag, row
-and group. We grant one save per sub-log and cycle, and banks that share a
-sub-log take turns. No save is granted to a row with a restore pending, or to
-a bank that is offered a restore, because the restore goes ahead of the queue
-head. A granted head writes its bank in that cycle and the save read takes the
-bank's read slot, so the old word arrives on ``save_data`` one cycle later. The
-save then lands live in the lowest free entry. It is dropped if its tag has
+and group. In the lane the request reaches the log only once it has won its
+bank's read slot. We grant one save per sub-log and cycle, and banks that
+share a sub-log take turns. No save is granted to a row with a restore
+pending, to a bank that is offered a restore, because the restore goes ahead
+of the queue head, or to a tag in ``kill_set`` of that cycle. A save granted in
+cycle s - 1 reads its row in cycle s while the head writes it, so the read
+returns the old word, and the word arrives on ``save_data`` in s + 1. The save
+then lands live in the lowest free entry. It is dropped if its tag has
 committed or is not open, and it lands restore-pending if its tag was rolled
 back while it was on its way. Commit frees the live entries of its tag in the
 same cycle.
@@ -560,25 +696,28 @@ same cycle.
 ``kill_valid`` is a rollback that the scoreboard has accepted, and
 ``kill_set`` holds T and every younger tag in flight. In that cycle every live
 entry of those tags turns restore-pending, and so do the save that lands and
-the save granted in that cycle. For a fault of T at element i the scoreboard
+the save that reads its bank in that cycle. For a fault of T at element i the scoreboard
 also sends the group that holds byte i x EEW / 8 of T's destination (byte
 i / 8 for EEW 1) as ``kill_group``, and as ``kill_be`` this lane's slice of
 that group's bytes from that byte up. It forms both like the write byte
 enables, so the lanes need no lane number. T's entries of lower groups are
 freed, since those bytes are now permanent, and T's entry of ``kill_group``
-restores only the ``kill_be`` bytes. A save of T for a lower group that is
-granted in the fault cycle is dropped.
+restores only the ``kill_be`` bytes. A save of T for a lower group that reads
+its bank in the fault cycle is dropped.
 
-Rollback done (``rb_done``) comes RB_LATENCY (2) cycles after the kill
-handshake, when the save granted in the kill cycle has landed. From then on
+Rollback done (``rb_done``) comes RB_LATENCY (2) cycles after ``kill_valid``,
+when the save granted in the cycle before it has landed. No save of a
+rolled-back tag is granted in the ``kill_valid`` cycle itself, which keeps
+the figure at 2 with the two-cycle save path. From then on
 each sub-log reads one pending entry per cycle from its RAM, youngest tag
 first (the highest rank tag - T mod 8), and offers it to its bank in the next
 cycle. A restore is held until ``restore_ready``, and its entry is freed when
 it is taken. Its byte enables leave out the bytes that an older pending restore
 of the same word will write, so every byte ends with its oldest saved value.
 With ``restore_ready`` high the drain takes as many cycles as the most crowded
-sub-log has restores. Reads of a row with a restore pending must wait, and
-``pend_hit`` gives that answer per bank for row ``pend_row``, counting a
+sub-log has restores. Reads never meet a row with a restore pending, as
+section "Speculation" shows, so the log offers them no lookup. Its own save
+grant still checks the row of every save against the pending entries and a
 rolled-back save on its way.
 
 The neighbouring units must keep these rules:
@@ -586,16 +725,16 @@ The neighbouring units must keep these rules:
 - The write queues drop the queued writes of rolled-back tags at the kill.
   At a fault they trim T's writes to the bytes below i and clear their save
   requests, and at a commit they clear the save requests of its tag.
-- A head that needs a save writes only in the cycle its save is granted, and
-  no head writes while its bank is offered a restore.
+- A head that needs a save writes only in the cycle after its save is
+  granted. No other head writes while its bank is offered a restore.
 - A kill is sent only while ``rb_busy`` and ``drain_busy`` are low, and a
   faulted tag is issued again only once its ``tag_held`` bit is low.
 
 Reset clears every control flop and leaves the RAMs as they are, so a rollback
 or a drain cut by reset is abandoned. ``save_grant`` depends on ``save_req``
 and ``save_row`` of the same cycle, ``reserve_fit``, ``reserve_over`` and
-``perf_stall`` on the reservation inputs, and ``pend_hit`` on ``pend_row``.
-Every other output comes from flops. Counts are UNDO_CNT_W = max(GRP_W,
+``perf_stall`` on the reservation inputs, and ``perf_drain`` on
+``restore_ready``. Every other output comes from flops. Counts are UNDO_CNT_W = max(GRP_W,
 log2 SUB_DEPTH) + 1 bits wide.
 
 ====================  ====  =====================  ===================================
@@ -629,18 +768,220 @@ save_req              in    BANKS                  queue head needs a save
 save_tag              in    BANKS x 3
 save_row              in    BANKS x ROW_W
 save_group            in    BANKS x GRP_W          destination group J of the write
-save_grant            out   BANKS                  save taken, the head writes
-save_data             in    BANKS x 64             bank read data, the cycle after
-                                                   the grant
+save_grant            out   BANKS                  save taken, the head writes in
+                                                   the next cycle
+save_data             in    BANKS x 64             bank read data, two cycles
+                                                   after the grant
 restore_valid         out   BANKS                  restore offered
 restore_row           out   BANKS x ROW_W
 restore_data          out   BANKS x 64
 restore_be            out   BANKS x 8
 restore_ready         in    BANKS                  the bank write path takes it
-pend_row              in    BANKS x ROW_W          row to look up
-pend_hit              out   BANKS                  the row has a restore pending
 tag_held              out   8                      the tag has an entry or a save on
                                                    its way
 perf_stall            out   1                      reserve_ask held by a full sub-log
-perf_drain            out   1                      a restore is offered
+perf_drain            out   1                      a restore is written
 ====================  ====  =====================  ===================================
+
+dvr_xlane
+~~~~~~~~~
+
+The cross-lane port reads a DLEN-bit window that starts at byte
+o = i x EEW / 8 of an operand's register group (i / 8 for EEW 1). The window
+covers group G = o / DBYTES and, when o is not a multiple of DBYTES and
+G + 1 is inside the register group, group G + 1 as well. The register group
+holds NG = WPR x EMUL groups, with EMUL taken as 1 when it is a fraction and
+for EEW 1. Every lane reads its word of each new group through its own read
+arbiter, and ``dvr_xlane`` gathers the words of all lanes and shifts the
+window into place in a stage of its own. One unit serves the block, next to
+the scoreboard.
+
+Near windows
+^^^^^^^^^^^^
+
+The unit keeps one stream: the tag and operand of the last window it took,
+the operand's base register, EEW and EMUL, and the upper group H of that
+window (its only group when it had one). The words of H stay in a register
+at the shift stage. The word, bank and row of H - 1 and H + 1 are kept in
+flops. A request of the same tag and operand whose group G is H - 1, H or
+H + 1 (a near window) then needs at most one new group, always H - 1 or
+H + 1:
+
+=======  ===========  ==========  =========  ======
+G        upper group  new group   requester  next H
+=======  ===========  ==========  =========  ======
+H        not needed   none                   H
+H        needed       H + 1       A          H + 1
+H - 1    not needed   H - 1       B          H - 1
+H - 1    needed (H)   H - 1       B          H
+H + 1    not needed   H + 1       A          H + 1
+=======  ===========  ==========  =========  ======
+
+A near window is decided in the cycle it is presented, so a stream whose
+windows move up by one group or less runs at one window per cycle. When the
+window is taken we select the candidate maps for the next H from the maps of
+H - 2, H and H + 2, which three ``dvr_map`` instances compute from flops.
+
+Far windows
+^^^^^^^^^^^
+
+Every other request (the first of a stream, a gather, a jump or another
+operand) is a far window. In its first cycle the unit only latches the
+request, its group J, the byte shift and the maps of J - 1 to J + 2 from four
+``dvr_map`` instances, and the ready stays low. From the next cycle the same
+request asks for J on requester A and, when needed, J + 1 on requester B.
+Both are granted together when they are in different banks. When the map
+puts J and J + 1 in one bank (design review finding R2), B asks only after A
+has been granted, so the two take consecutive grants and the ready comes
+with the second. A group granted before the ready is kept in an early
+register until the shift stage. When a far window is taken, its upper group
+becomes H and the stream moves to its tag and operand.
+
+A far window thus takes two cycles at the earliest, and three when its two
+groups share a bank. The specification (Cross-lane reads) gives two cycles
+for a window that needs two new groups in one bank, so this is one cycle
+more. The extra cycle is the decode, which the port timing below does not
+allow in the ready path.
+
+The map gives such same-bank neighbours only at some shapes. At one lane and
+two banks (lane1) they are the boundaries after v0, v2, v3, v4, v6, v8, v10,
+v11, v12, v14, v15, v16, v18, v19, v20, v22, v24, v26, v27, v28 and v30, so
+every even-to-odd one and five odd-to-even ones. At wide it is the boundary
+after v15. Large, small and elen32 have none. A register group never spans
+v15 and v16, since both are aligned to every EMUL, so a window never needs
+that pair.
+
+Timing
+^^^^^^
+
+The ready must be valid 1,042 ps before the clock edge and the index arrives
+1,042 ps after the previous one, which leaves 520 ps from index to ready. A
+decode of the index in that cycle (the shift by EEW, the word address, the
+skew sum and the bank) followed by the bank arbitration in the lanes does
+not fit. We therefore keep everything but the index in flops:
+
+- The stream's EEW is fixed, so the index bits that form G are known before
+  the index arrives. We compare them for equality with H - 1, H and H + 1,
+  which are kept in flops already shifted into index position, together with
+  the bit masks of the group and of the byte offset.
+- ``xl_bank`` and ``xl_row`` depend only on flops. Requester A carries H + 1
+  or J and requester B carries H - 1 or J + 1, so the lanes can compare banks
+  before the index arrives, and only ``xl_req`` is late.
+- ``raw_ok`` answers the query words, which come from flops, so it is early
+  as well.
+- The operand lookup and the error checks run in parallel with the request
+  path and meet it only at the ready. ``xl_req`` does not wait for them,
+  because a request that matches the stream can be refused only against the
+  protocol (a killed tag presented after the kill cycle). Such a request may
+  take a bank read, whose data is dropped.
+
+The index to ready path is then a masked VL_W-bit compare, the request
+valid, the lanes' arbitration and lane 0's grant. A far window moves its
+decode into a cycle of its own, which is where its extra cycle comes from.
+
+A synthesis estimate of the unit alone at the large build, at the slow corner
+and with port buffers, gives about 270 ps from the index to ``xl_req`` and
+140 ps from ``xl_grant`` to ``s_xl_ready``. That leaves little of the 520 ps,
+less clock uncertainty, for the lanes' arbitration and the grant's way back.
+The whole path is timed only once the unit is connected.
+
+Response
+^^^^^^^^
+
+A window taken in cycle t reads its banks in t + 1, the lanes merge the
+bypass overlay and return the words in t + 3, and the shift stage forms the
+window in t + 3 from the new words, the held group and the early register.
+The response is valid in t + 4 (XL_LATENCY) and is driven from flops. Bytes
+past the end of the register group are zero, because no upper group is read
+there and the shifter fills with zeros. The held register takes the upper
+group of every window that is not refused.
+
+A refused request is taken in its first cycle and answered with zero data,
+``m_xl_err`` and the first code that applies, in this order: ERR_NOTAG,
+ERR_OPERAND (not declared, or declared without the cross-lane flag),
+ERR_RANGE (G at or above NG) and ERR_ORDER (the operand was released). It
+leaves the stream alone. A request must be held unchanged until it is taken,
+as at the read ports, unless its tag is killed.
+
+The request with ``s_xl_last`` ends the stream, and the release
+(``rel_valid`` with the tag and operand) follows in the next cycle from a
+flop. Its banks are read in the cycle of the release, so a younger write
+that the scoreboard accepts in that cycle reaches the bank too late to be
+seen. ``kill_valid`` ends the stream and drops a far window in decode.
+Responses of windows taken before the kill still come.
+
+Scoreboard hooks
+^^^^^^^^^^^^^^^^
+
+The scoreboard provides the following.
+
+- Operand lookup for ``s_xl_tag`` and ``s_xl_opnd`` in the same cycle, as
+  for a read port: ``lk_inflight``, ``lk_xlane`` (declared with the
+  cross-lane flag), ``lk_released``, ``lk_base``, ``lk_eew``, ``lk_emul``
+  (log2 of the registers in the group, 0 for a fraction and for EEW 1) and
+  ``lk_age``. These fields are kept per operand from issue.
+- ``lk_drop``, high when the request's tag is in the set killed by this
+  cycle's kill handshake. The request is neither taken nor answered.
+- RAW readiness of two query words. ``raw_ok[k]`` is high when no older
+  instruction in flight has ``raw_word[k]`` in an open destination group. It
+  must depend only on flops and on ``raw_tag`` and ``raw_word``, which come
+  from flops. A closing write accepted in cycle c is therefore seen in
+  c + 1, as at the read ports.
+- The hold. A cross-lane operand blocks every younger writer of its register
+  group from issue until its release or a kill. The write-accept WAR check
+  takes it like a read-port operand that has not been read to its end.
+- ``rel_valid``, ``rel_tag`` and ``rel_opnd`` set the released flag, which
+  gives ERR_ORDER to a later request and lets the slot retire.
+- ``kill_valid`` is the rollback the scoreboard sends to the lanes one cycle
+  after the kill handshake.
+
+Read arbiter hooks
+^^^^^^^^^^^^^^^^^^
+
+Each ``dvr_rdarb`` takes XL_REQS (2) more requesters, numbered NR and
+NR + 1 after the ports and ahead of the save. They rank as the ports do:
+urgent after NR cycles, the longest wait first, then the age rank
+(``xl_age``), then the number. A and B never name one bank in one cycle, so
+a bank sees at most NR + 1 requesters that can turn urgent, and every wait
+stays below 2 x NR cycles (NR + (NR + 1) - 2 at most). A granted cross-lane
+read goes through the bank read and the bypass overlay exactly as a port
+read, and its merged word is returned on ``xl_rd_data`` in t + 3. All lanes
+take the same decisions, and the top passes lane 0's ``xl_grant`` and the
+words of every lane.
+
+Ports
+^^^^^
+
+``clk``, ``rst_n``, the cross-lane port of the top with the top's names, and:
+
+====================  ====  ===============  ====================================
+port                  dir   width            meaning
+====================  ====  ===============  ====================================
+lk_inflight           in    1                lookup of s_xl_tag, same cycle
+lk_xlane              in    1                operand declared cross-lane
+lk_released           in    1                operand's last request taken
+lk_drop               in    1                tag killed in this cycle
+lk_base               in    REG_W            base register
+lk_eew                in    3                EEW code
+lk_emul               in    2                log2 of the registers in the group
+lk_age                in    3                age rank of the tag
+raw_tag               out   3                reader of the query words, flops
+raw_word              out   2 x WORD_W       query words, flops
+raw_ok                in    2                query word clear of RAW, early
+rel_valid             out   1                release, cycle after last, flops
+rel_tag               out   3
+rel_opnd              out   2
+kill_valid            in    1                rollback, cycle after the handshake
+xl_req                out   2                requests A and B, late
+xl_bank               out   2 x BANK_W       banks, flops
+xl_row                out   2 x ROW_W        rows, flops
+xl_age                out   3                age rank, lk_age
+xl_grant              in    2                lane 0's grants, same cycle
+xl_rd_data            in    2 x DLEN         words of every lane, grant + 3
+====================  ====  ===============  ====================================
+
+``s_xl_ready`` depends on the request, the lookup and ``xl_grant`` of the
+same cycle, and ``xl_req`` on the request, the lookup and ``raw_ok``. The
+``m_xl_*`` outputs, ``raw_*`` and ``rel_*`` come from flops. Reset clears the
+stream, the far window, the response pipeline and the release, and while
+``rst_n`` is low the ready, the requests and the response valid are low.

@@ -1,8 +1,9 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, and a later change to the
-transfer buffer once before its RTL, each time by reviewers who had no part
+The plan was reviewed twice before design work, a later change to the
+transfer buffer once before its RTL, and the speculation contract while its
+RTL was written, each time by reviewers who had no part
 in it. Each finding below came with a concrete failing case. The plan and the
 specification now carry the fix, and each row names the run that covers it
 (run ids as printed by ``make test``). A row whose unit is not built yet names
@@ -42,15 +43,18 @@ First review
      - high
      - The cross-lane port keeps the upper group of its last window, and two
        new groups in one bank take consecutive grants.
-     - not built yet; the map test lists every same-bank pair
-       (``unit/map/lane1``)
+     - ``unit/xlane/lane1`` (consecutive grants for a same-bank pair); the
+       port is not yet connected, so ``tb/r2_xlane_bank/lane1/1`` is listed
+       as a known failure; ``unit/map/lane1`` lists every same-bank pair
    * - R3
      - A save whose tag commits before it reaches the log leaves a live entry
        that is never freed, and a slot can retire with writes still queued.
      - high
      - Commit clears queued save requests and drops late saves. A slot
        retires only when no write of its tag is left in the block.
-     - retire on queued writes: ``unit/chain/small``; saves not built yet
+     - retire on queued writes: ``unit/chain/small``; commit clearing save
+       flags and dropping late saves: ``unit/wrbuf/small``,
+       ``unit/undo/small``, ``tb/kill_at_commit/small/1``
    * - R4
      - A faulting load's old returns land in the reissued instruction's
        register.
@@ -58,8 +62,10 @@ First review
      - Faults only after every group below i is closed, nothing of T after
        it, pending writes trimmed, and reissue only after the old writes
        drain.
-     - ``tb/tag_reuse`` and ``tb/fault_lmul8``, listed as known failures
-       until kills and faults are taken
+     - ``tb/tag_reuse/small/1``, ``tb/tag_reuse/lane1/1``,
+       ``tb/s4_indexed_fault/small/1``; ``tb/fault_lmul8`` is listed as a
+       known failure (test sized beyond the small builds' log, and the
+       issue-ready check at large)
    * - R5
      - Two partial returns of one group sit in the buffer and the closing
        part leaves first, so a reader misses the first part.
@@ -78,17 +84,21 @@ First review
      - BANKS 16 with UNDO_DEPTH 8 gives half an entry per sub-log.
      - high
      - NSUB = min(BANKS, UNDO_DEPTH) sub-logs, banks sharing one take turns.
-     - ``unit/undo/undo_narrow`` (BANKS 16, UNDO_DEPTH 8); the undo log is
-       not yet connected at the top level
+     - ``unit/undo/undo_narrow`` (BANKS 16, UNDO_DEPTH 8),
+       ``tb/log_full/narrow/1``; ``tb/crowded_rollback/narrow/1`` and
+       ``tb/random_spec/narrow/1`` are listed as known failures
    * - R8
      - Head-and-tail sub-logs strand committed entries, and eight writers
        crowded in one bank need eight restores against a target of seven.
      - medium
      - Free-bitmap sub-logs, restore-pending marking in one step, rollback
        done early with reads of pending rows held, drain youngest first.
-     - ``unit/undo/large`` measures rollback done (two cycles) and the drain
-       with eight restores in one sub-log; ``tb/crowded_rollback`` is listed
-       as a known failure until the undo log is connected
+     - ``unit/undo/large`` measures the drain with eight restores in one
+       sub-log; at the top level rollback done comes three cycles after the
+       kill handshake in every run with a kill, and
+       ``tb/crowded_rollback/small/1`` drains eight restores in seven
+       cycles, listed as a known failure for a testbench count. Issue waits
+       for the drain (U7).
    * - R9
      - A 16-lane, VLEN 8,192, four-bank point builds 64 x 64 banks from
        262,144 flops.
@@ -115,7 +125,7 @@ Second review
      - high
      - A fault is accepted only for the oldest uncommitted tag; any other is
        ERR_KILL.
-     - ``tb/kill_errors``, listed as a known failure until kills are taken
+     - ``tb/kill_errors/small/1``, ``unit/chain/small``
    * - S2
      - Two units share a write port. A younger write to v8 waits on WAW
        behind an older write to v8 that can only come through the same port,
@@ -131,8 +141,7 @@ Second review
      - A fault clears the save requests of T's kept writes and releases its
        reservations, and T is reissued only when none of its entries is live.
      - ``unit/undo/small`` (a fault frees the tag's reservations and lower
-       groups); ``tb/tag_reuse`` is listed as a known failure until the undo
-       log is connected
+       groups); ``tb/tag_reuse/small/1``
    * - S4
      - A non-speculative indexed load overwrites its own index register
        before a fault, and the restart reads wrong indices.
@@ -143,8 +152,7 @@ Second review
        Only an instruction refused with ERR_UNDO is resent without the flag,
        and only then does its load unit hold back writes at or above an
        element that may still fault.
-     - specified; test ``tb/s4_indexed_fault`` is listed as a known failure
-       until the undo log is built
+     - ``tb/s4_indexed_fault/small/1``, ``tb/s4_indexed_fault/lane1/1``
    * - S5
      - vmv.x.s with vl = 0 is complete at issue, retires before its read and
        loses WAR protection of v8.
@@ -160,7 +168,7 @@ Second review
        time is measured to the last restore write.
      - ``unit/undo/small`` (one word saved by several killed tags under a
        fault byte mask); ``tb/crowded_rollback`` is listed as a known
-       failure until the undo log is connected
+       failure for a testbench count, and prints the drain
 
 Third review
 ------------
@@ -191,7 +199,10 @@ part in it.
        while a rollback runs, and a return of a killed tag offered in the
        kill cycle is never stored. Every dropped or trimmed entry clears its
        flag.
-     - specified; built and tested with the undo log, which takes kills
+     - No entry leaves while the kill is recorded or a rollback runs. The
+       rollback checker of the testbench asserts that no write is accepted
+       in that window: ``tb/same_group_twice/small/1``,
+       ``tb/kill_at_commit/small/1``
    * - T2
      - With readiness taken from flops only, the load port would still show
        free entries in the first cycle of a reset and take a return that the
@@ -216,3 +227,125 @@ part in it.
      - A tag's bit needs the tag in flight, and a return of a tag not in
        flight is refused with ERR_NOTAG.
      - ``tb/errors/small/1``
+
+Fourth review
+-------------
+
+The contract between the scoreboard and the lanes for saves, commits, kills
+and reservations was reviewed while its RTL was written, by a reviewer who had
+no part in it. The reviewer read the specification, the design notes, the
+undo log's RTL and the Murphi models, and ran three variants of the message
+model. The fixes went into the contract before the RTL was finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - U1
+     - The save is arbitrated in s - 1 and the head writes in s, but the
+       log sampled the bank word one cycle after its grant, so it saved the
+       word of another requester's read. With a second stage, a save in its
+       read stage at the kill was dropped instead of marked.
+     - high
+     - The log has a read stage between grant and landing. A save killed in
+       that stage lands restore-pending, and no save is granted to a tag
+       being killed. A faulting tag's head that writes in the lanes' kill
+       cycle writes the trimmed bytes.
+     - ``unit/undo/*``, ``unit/wrbuf/*``, ``tb/same_group_twice/small/1``
+   * - U2
+     - An issue in the kill cycle took a tag younger than T that the kill
+       did not free, and the issuer never committed it.
+     - high
+     - ``s_iss_ready`` is low while ``s_kill_valid`` is high.
+     - ``unit/chain/*``
+   * - U3
+     - The faulting tag is in ``kill_set``, so the lanes would drop its kept
+       writes below the fault.
+     - medium
+     - The faulting tag keeps its entries below the fault group, and the
+       rule says so in the lane and log notes.
+     - ``unit/wrbuf/*``, ``tb/s4_indexed_fault/small/1``
+   * - U4
+     - A trimmed entry left with no byte in some lanes would be dropped in
+       those lanes only, and the queues would differ between lanes.
+     - high
+     - An entry of the fault group is never dropped, only trimmed. Entries
+       of groups above it are dropped in every lane alike.
+     - ``unit/wrbuf/*``
+   * - U5
+     - Reservations sent to the lanes from flops arrive after the next
+       issue has checked the room, and three EMUL 8 instructions overbook a
+       sub-log. Sent combinationally, the count sits on a long input path.
+     - high
+     - The exact counts reach the lanes a cycle after the handshake, and the
+       ready subtracts the count on its way from the room.
+     - ``unit/chain/*``, ``tb/undo_stall/small/1``
+   * - U6
+     - A save that wins a bank from a younger port read broke the chaining
+       checker and was not in the grant rules.
+     - medium
+     - The specification ranks the save with the reads, and the checker
+       takes lane 0's save wins.
+     - ``tb/random/small/1``
+   * - U7
+     - Issue and the next kill wait for the whole restore drain, while the
+       architecture resumes issue at rollback done. With eight restores in
+       one sub-log, issue resumes 12 cycles after the kill.
+     - medium
+     - Not taken yet. Rollback done meets its bound, and the wait for the
+       drain keeps every new instruction off rows with a restore pending.
+       Releasing issue at rollback done needs a pending flag per operand
+       and a hold of writes to pending rows. Listed as a known issue.
+     - ``tb/crowded_rollback/<build>/1`` prints the drain
+   * - U8
+     - A first write with every element disabled set the touched bit, and
+       the next write of the group was not saved.
+     - medium
+     - The touched bit is set only by a write with a byte enabled in some
+       lane.
+     - ``unit/chain/*``
+   * - U9
+     - A fault of T in the cycle the next older tag commits was refused.
+     - low
+     - The commit counts.
+     - ``unit/chain/*``, ``tb/kill_at_commit/small/1``
+   * - U10
+     - RES_BOUND was undefined for illegal codes, a refused issue could
+       reserve, and the stall event used a different compare than the ready.
+     - low
+     - Illegal codes take the largest bound, only an issue without error
+       reserves, and the event uses the ready's compare. The specification
+       gives the two-cycle lag of freed entries.
+     - ``unit/chain/*``
+   * - U11
+     - A fault index past the register group wrapped ``kill_group``, and an
+       EEW 1 fault inside a byte lost kept bits.
+     - low
+     - A fault at or above vl, or not a multiple of 8 for an EEW 1
+       destination, is ERR_KILL.
+     - ``unit/chain/*``, ``tb/kill_errors/small/1``
+   * - U12
+     - A save is never urgent, so its wait has no bound, and the order of
+       the save against the cross-lane port was not written.
+     - low
+     - The save's wait is bounded only by older and urgent reads, which we
+       accept. The order is in the specification.
+     - ``unit/rdarb/*`` (2 x NR with saves at full rate)
+   * - U13
+     - Small mismatches: the write hold and rollback done, the meaning of
+       ``perf_drain``, which unit covers saves on their way in
+       ``tag_busy``.
+     - low
+     - The texts were aligned.
+     - not a test
+   * - U14
+     - The Murphi models took a kill in its handshake cycle and landed a save
+       one cycle after its read slot.
+     - low
+     - The pipeline model now follows the connected timing.
+     - ``make model``

@@ -165,14 +165,17 @@ s_iss_vd_elem0         in        1          destination is element 0 only
 =====================  ========  =========  ================================
 
 ``s_iss_ready`` is high when the slot of the expected tag is free, no
-rollback or restore drain is running and the block is out of reset, and, for
+rollback or restore drain is running, no kill is offered in the cycle
+(``s_kill_valid`` low) and the block is out of reset, and, for
 a speculative request with a destination, every undo sub-log has at least
 RES_BOUND(EMUL) free entries. RES_BOUND(EMUL) is the largest number of groups
 that a whole destination register group of that EMUL maps to one sub-log, over
 every base register, capped at the sub-log depth. The ready depends on the
-request only through the speculative flag, the destination and its EMUL. The
-reservation taken at the handshake is the exact count of the destination's
-body groups per sub-log. An issue handshake always consumes the expected tag,
+request only through the speculative flag, the destination and its EMUL,
+and an illegal vtype or EEW code takes the largest bound. The free entries
+are counted from registered state, so an entry freed by a commit shows up to
+two cycles later. An issue without error reserves, per sub-log, the exact
+count of the destination's body groups there. An issue handshake always consumes the expected tag,
 including an issue that is refused with an error.
 
 Commit, kill and rollback
@@ -378,8 +381,11 @@ value is there:
 An eligible read is granted within 2 x NR cycles. A dependent read is granted
 in the cycle after its producer's closing write is accepted, unless a request
 of an older instruction, or one that has waited NR cycles, wins its bank that
-cycle. The read of a killed tag that was granted before the kill still returns
-data, which the requester drops.
+cycle. A bank read slot also serves the undo log's save of a queued write,
+which ranks by its tag's age like a read, is never urgent and loses every
+tie, so it can take the bank from a younger read that has not waited NR
+cycles. The read of a killed tag that was granted before the kill still
+returns data, which the requester drops.
 
 Writes
 ~~~~~~
@@ -448,10 +454,12 @@ the kill cycle are dropped, and from the next cycle the execution units
 present none.
 
 A fault of T at element i is accepted only when T is the oldest uncommitted
-instruction. It rolls back every younger instruction and T's bytes of
+instruction, counting a commit of the next older tag in the same cycle. The
+element i must be below T's vl, and for an EEW 1 destination a multiple of 8,
+or the fault is ERR_KILL. It rolls back every younger instruction and T's bytes of
 elements at or above i, at T's destination EEW. T's elements below i become
-permanent. T's pending writes are trimmed to elements below i and dropped
-when empty. The load unit raises a fault only after every group holding
+permanent. T's pending writes to groups above the one holding element i are
+dropped, and those to that group are trimmed to elements below i. The load unit raises a fault only after every group holding
 elements below i is closed, and sends nothing of T after it.
 
 Rollback done (``m_rb_valid``) reports T, the fault flag and vstart (i for a
@@ -485,9 +493,9 @@ drain ends.
   hold back writes at or above an element that may still fault.
 - A commit and a kill of the same tag in one cycle is ERR_COMMIT, and the
   kill proceeds.
-- From the cycle after the kill handshake until rollback done, no write and
-  no load return is accepted, and returns already in the transfer buffer
-  wait.
+- From the cycle after the kill handshake up to and including the cycle of
+  rollback done, no write and no load return is accepted, and returns
+  already in the transfer buffer wait.
 - Rollback done comes within (live undo entries of the lane / BANKS) + 6
   cycles of the kill handshake.
 
@@ -502,9 +510,12 @@ EEW 1, o is i / 8 rounded down.
 
 The window covers groups G = o / DBYTES and G + 1. RAW applies to every group
 read. The operand is held against younger writers until the request with
-``s_xl_last`` is done, or a kill. A stream whose windows move up by one group
-or less runs at one window per cycle. A window that needs two new groups in
-one bank takes two cycles. The response comes four cycles after the ready.
+``s_xl_last`` is done, or a kill. A stream whose windows move up or down by
+one group or less runs at one window per cycle. Any other window (the first
+of a stream, a jump, a gather's next element, another operand) takes one
+cycle to decode before its grants. Two new groups in one bank then take
+consecutive grants, and the ready comes with the second. The response comes
+four cycles after the ready.
 
 Protocol errors
 ---------------
@@ -531,6 +542,7 @@ write to a closed group                        ERR_CLOSED   write, load
 tag not in flight or committed                 ERR_KILL     kill
 tag issued without the speculative flag        ERR_KILL     kill
 fault of a tag not the oldest uncommitted      ERR_KILL     kill
+fault element out of range                     ERR_KILL     kill
 commit of a tag not the oldest uncommitted     ERR_COMMIT   commit
 commit and kill of one tag in one cycle        ERR_COMMIT   commit
 =============================================  ===========  ==============
@@ -551,7 +563,7 @@ Requests that meet
   first, then lower port number, then the load transfer buffer.
 - Two reads of one bank in one cycle: one is granted, first a request that
   has waited NR cycles (longest wait first), then the oldest instruction,
-  then the lower port number.
+  then the lower port number, then a save of the undo log.
 - Two read requests of one operand and group in one cycle: they need the
   same bank, so the lower port is granted first and the other request is
   refused with ERR_ORDER once the pointer has moved. A requester reads an
@@ -561,6 +573,8 @@ Requests that meet
   waits for one of them, or the reads deadlock.
 - An issue and a commit in one cycle: independent. A commit cannot name the
   tag being issued.
+- An issue and a kill in one cycle: the issue waits, since ``s_iss_ready`` is
+  low in a cycle with ``s_kill_valid`` high.
 - A retire and an issue of the same tag: the issue waits one cycle.
 - A kill and any request of a killed tag in one cycle: the request is
   dropped without an error report.

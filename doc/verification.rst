@@ -73,8 +73,15 @@ Unit tests
        fault byte mask, youngest-first drain with the oldest value left in
        the bank, one entry per (tag, group), rollback done and drain cycles,
        reset in mid-rollback and mid-drain, against behavioural banks and
-       scoreboard. The unit is not yet connected at the top level.
+       scoreboard, with the save granted a cycle before its bank read
      - large, small, lane1, elen32, and BANKS 16 with UNDO_DEPTH 8
+   * - dvr_xlane
+     - near windows at one per cycle, far windows, same-bank pairs, bytes
+       past the register group, EEW 1 windows, errors, last and release,
+       kills in mid-stream, the 2 x NR wait bound, against behavioural
+       scoreboard hooks and lanes written with the unit. The unit is not yet
+       connected at the top level.
+     - large, small, lane1, elen32
    * - dvr_top
      - bring-up: writes, chained reads, partial load returns, reset with a
        read in flight, first cycle after reset
@@ -137,12 +144,27 @@ rollback_reset        reset in mid-rollback and mid-drain, with an access in
                       the first cycle after
 random_spec           random speculative traffic with kills and faults
 kill_errors           kills and faults of non-speculative, committed and
-                      unknown tags
+                      unknown tags, and faults out of range
+xlane_slide           cross-lane slides up and down by random offsets
+xlane_gather          cross-lane gathers with random indices
+xlane_reduction       cross-lane reads of aligned windows
+r2_xlane_bank         design review R2: two new groups in one bank
+xlane_hazards         cross-lane reads chained behind a producer and held
+                      against a younger writer
+xlane_kill            a kill in mid-stream
+xlane_errors          every cross-lane protocol error
 ====================  ======================================================
 
-The tests from undo_stall on need kills, faults or the undo log, which are not
-yet connected at the top level. They run in ``make test`` and are listed as
-known failures in ``dv/known_issues.txt``.
+Every test that takes a rollback prints a ``PERF rollback`` line with the
+longest rollback done and drain of the run against live entries / BANKS + 6,
+and fails when rollback done passes the bound. The undo runs that still fail,
+and the cross-lane tests, whose port is not yet connected, are listed in
+``dv/known_issues.txt`` with their reasons. The undo tests also check that
+``s_iss_ready`` is high whenever the testbench's own count gives every
+sub-log its reservation bound, and that no write is accepted between a kill
+and rollback done. The narrow build (one lane, 16 banks, eight undo words)
+runs ``log_full``, ``crowded_rollback`` and ``random_spec`` with UNDO_DEPTH
+below BANKS.
 
 Checkers
 --------

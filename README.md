@@ -22,6 +22,7 @@ other's results group by group.
    | dvr_lane 0    |  | dvr_lane 1    |  ...  | dvr_lane L-1  |
    |  dvr_rdarb    |  |               |       |               |
    |  dvr_wrbuf    |  |               |       |               |
+   |  dvr_undo     |  |               |       |               |
    |  dvr_bank x B |  |               |       |               |
    +---------------+  +---------------+       +---------------+
         64 bits            64 bits                 64 bits
@@ -57,13 +58,19 @@ Built and tested:
 - In-order commit, retire when committed and complete, and every protocol
   error reported with its code.
 
-Built and tested as a unit, not yet connected at the top level: the undo log
-(`dvr_undo`), with sub-logs on free bitmaps, reservations, saves, commit
-release, kill and fault rollback marked in one step, and a youngest-first
-restore drain.
+- Speculation: an undo log per lane (`dvr_undo`) with sub-logs on free
+  bitmaps, reservations at issue with the issue held while a sub-log lacks
+  room and ERR_UNDO for a destination that can never fit, a save of the old
+  word on the first speculative write of each group, commit release, kill
+  and fault rollback marked in one step, rollback done a fixed three cycles
+  after the kill handshake, and a youngest-first restore drain ahead of the
+  queued writes.
 
-Not built yet (see known issues): kill and fault handling at the top level,
-and the cross-lane port. Their ports are present and held idle.
+Built and tested as a unit, not yet connected at the top level: the
+cross-lane port (`dvr_xlane`), with near windows at one per cycle, a decode
+cycle for other windows, consecutive grants for two new groups in one bank
+and the byte funnel in its own stage. Its top-level ports are present and
+held idle (see known issues).
 
 ## Builds
 
@@ -76,8 +83,10 @@ No stock ASAP7 register-file macro is 32 or 16 deep, so both shipped builds
 keep their banks in flops. The RAM wrapper uses the 64 x 64 and 128 x 64
 register-file macros where a bank is 64 or a multiple of 128 rows deep, as in
 the 16-lane, VLEN 8,192, four-bank test point. The file lists are
-`rtl/build_large.f` and `rtl/build_small.f`, and the three edge points used in
-testing are `rtl/edge_lane1.f`, `rtl/edge_wide.f` and `rtl/edge_elen32.f`.
+`rtl/build_large.f` and `rtl/build_small.f`. The edge points used in testing
+are `rtl/edge_lane1.f`, `rtl/edge_wide.f` and `rtl/edge_elen32.f`, and
+`rtl/edge_narrow.f` (one lane, 16 banks, eight undo words) puts UNDO_DEPTH
+below BANKS.
 
 ## Running
 
@@ -86,7 +95,7 @@ it. The targets are:
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the two builds and three edge points |
+| `make lint` | Verilator `-Wall` and slang on the two builds and four edge points |
 | `make test` | the model self-test, every unit test and every top-level test in `dv/tb/tests.txt`, and the ISA simulator comparison |
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the committed mutant table, each mutant against its test |
@@ -103,23 +112,25 @@ All figures come from `make test` at seed 1 (the first seed of each run in
 
 | figure | target | large | small | run |
 | --- | --- | --- | --- | --- |
-| bank-conflict stalls of read requests, random mix | at most 15% | 7.7% | 10.1% | `tb/random/<build>/1` |
-| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32, 20,000 cycles after warm-up | at least 90% (large) | 86.1% (missed) | 60.3% | `tb/chain_stream/<build>/1` |
+| bank-conflict stalls of read requests, random mix | at most 15% | 7.8% | 10.8% | `tb/random/<build>/1` |
+| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32, 20,000 cycles after warm-up | at least 90% (large) | 85.6% (missed) | 60.0% | `tb/chain_stream/<build>/1` |
 | eligible read granted within 2 x NR cycles | always | asserted | asserted | every top-level run (bound checkers) |
 | dependent read granted within one cycle of its producer's write being accepted, unless an older request holds the bank | always | asserted | asserted | every top-level run (`dvr_chaining_chk`) |
-| dependent reads granted in their first eligible cycle, random mix | | 79% | 83% | `tb/random/<build>/1` |
-| rollback within live entries / BANKS + 6 cycles | always | 2 cycles, unit only | 2 cycles, unit only | `unit/undo/<build>` |
+| dependent reads granted in their first eligible cycle, random mix | | 80% | 74% | `tb/random/<build>/1` |
+| rollback done within live entries / BANKS + 6 cycles of the kill | always | 3 cycles | 3 cycles | every top-level run with a kill (`PERF rollback` lines) |
+| restore drain, longest of a run | no target | 6 cycles | 7 cycles | `tb/crowded_rollback/<build>/1` |
 
 The conflict rate is the sum of the conflict pulses over the sum of grant and
-conflict pulses. At the edge points the random mix gives 20.0% (one lane, two
-banks), 21.9% (16 lanes, four banks, eight read ports) and 5.8% (ELEN 32,
-three read ports). Register strides of 1, 2 and 4 read on all eight ports of
+conflict pulses. At the edge points the random mix gives 19.0% (16 lanes,
+four banks, eight read ports) and 5.8% (ELEN 32, three read ports). The
+figure at one lane and two banks was 20.0% before the undo log was
+connected, and its run is being repeated after a checker fix. Register strides of 1, 2 and 4 read on all eight ports of
 the large build give no conflict, and a stride of 8 gives 15.8%
 (`tb/stride_conflict/large/1`).
 
 At the large build the chained stream loses its ungranted FMA requesting
-cycles to RAW on the loaded operands (3,167 cycles), RAW on the accumulator
-(1,896) and bank conflicts (2,975), and the load port refuses a return in 533
+cycles to RAW on the loaded operands (3,296 cycles), RAW on the accumulator
+(1,971) and bank conflicts (3,033), and the load port refuses a return in 585
 cycles (`tb/chain_stream/large/1`, which prints the breakdown). Before the
 transfer buffer let returns leave past blocked ones, the figure was 59.9%,
 and the returns of the next load found no free entry behind a younger load's
@@ -165,7 +176,7 @@ as known issues.
 ## Verification
 
 Units with their own testbench are dvr_map, dvr_body, dvr_ram, dvr_rdarb,
-dvr_wrbuf and dvr_chain. The top-level testbench (`dv/tb/`) was written from
+dvr_wrbuf, dvr_ready, dvr_undo, dvr_xlane and dvr_chain (with dvr_spec). The top-level testbench (`dv/tb/`) was written from
 the specification without reading the RTL. It drives behavioural ALU, FMA,
 mask, widening, reduction, load and store units with random latency and
 backpressure, and a scalar-core model that issues and commits. A C reference
@@ -196,40 +207,48 @@ The design review findings and the tests that cover them are in
 Each line is a missing feature, a missed target or a test listed in
 `dv/known_issues.txt`.
 
-- The undo log is built and unit-tested (`unit/undo/*`) but not connected.
-  Kill and fault requests are never taken (`s_kill_ready` stays low),
-  rollback done never pulses, nothing is saved, and ERR_UNDO and the issue
-  stall on a full log are not implemented at the top level. The top-level
-  tests that need them (`undo_stall`, `s4_indexed_fault`, `fault_lmul8`,
-  `same_group_twice`, `kill_at_commit`, `widening_vstart`, `log_full`,
-  `crowded_rollback`, `tag_reuse`, `rollback_reset`, `random_spec`,
-  `kill_errors`) fail for this reason and are listed.
-- `tb/log_full/*` will still fail once the undo log is connected, because no
-  destination at the small or ELEN 32 build needs more entries than a
-  sub-log holds, so its ERR_UNDO case cannot occur there.
-- When the undo log is connected, a transfer-buffer entry must not leave in
-  the cycle a kill or fault is taken or while a rollback runs, since its
-  hazard flag is a cycle old (design review T1). Save reads must also be
-  fitted into the read arbiter, which decides bank reads a cycle before the
-  bank write, without breaking the 2 x NR bound.
-- The cross-lane port is not built. `s_xl_ready` stays low and no response
-  is returned.
+- Several undo-log runs fail and are listed in `dv/known_issues.txt` with
+  their reasons. At the large build and in the random speculative runs at
+  ELEN 32 and one lane, the testbench's issue-ready check sees `s_iss_ready`
+  low while its own count gives every sub-log its reservation bound, and the
+  disagreement is not yet traced. `tb/crowded_rollback` reads its live-entry
+  count after its model has taken the kill, a testbench fault.
+  `tb/fault_lmul8` at the small and one-lane builds needs more undo entries
+  than the build holds. `tb/rollback_reset/small/1` and
+  `tb/random_spec/narrow/1` stop on the watchdog for reasons not yet traced.
+- `tb/log_full` cannot produce ERR_UNDO at the small and ELEN 32 builds,
+  because no destination there needs more entries than a sub-log holds. It
+  runs at the narrow build (one lane, 16 banks, eight undo words).
+- Issue and the next kill wait for the whole restore drain, while the
+  architecture resumes issue at rollback done (design review U7). Rollback
+  done meets its bound, but with eight restores in one sub-log issue resumes
+  about 12 cycles after the kill.
+- A queue head that needs a save takes two cycles in its bank, so a run of
+  first writes to one bank goes at half rate. The save itself has no wait
+  bound, since it is never urgent.
+- The cross-lane port is built and unit-tested (`unit/xlane/*`) but not
+  connected. `s_xl_ready` stays low and no response is returned, so the
+  cross-lane top-level tests fail and are listed. Windows that are not near
+  the previous one take a decode cycle, so gathers run at half rate.
 - The chained-stream target is missed after two changes to the transfer
-  buffer: the FMA read ports are granted in 86.1% of the cycles they request
-  at the large build, against at least 90%. `tb/chain_stream/large/1` fails
+  buffer: the FMA read ports are granted in 85.6% of the cycles they request
+  at the large build, against at least 90% (86.1% before saves took bank
+  read slots). `tb/chain_stream/large/1` fails
   for this reason and is listed.
-- The rollback target is measured only in the undo log's unit test, since
-  the log is not connected at the top level.
 - Place and route and line and branch coverage are not part of the flow
   yet.
 - The large build misses 384 MHz by about 0.8 ns at the slow corner
-  (`make synth`, see above). The read and write request-to-ready paths need
+  (`make synth`, see above, measured before the undo log was connected; it
+  has not been synthesized since). The read and write request-to-ready paths need
   the bank arbitration and the write bank map moved off the port path, for
   example the write-port skid register the architecture allows; the load
   ready, queue write and transfer-buffer paths fail too.
-- The Murphi pipeline model took 394 s with the machine loaded, past the five
-  minute limit (about 260 s on a quiet machine), and has not been cut down. The formal proofs run by `make formal` but not in
-  CI, and four of the six are bounded at depth 10 (see below).
+- The Murphi pipeline model was cut into two parts to stay inside five
+  minutes, and what each leaves out is in `doc/verification.rst`. The formal
+  proofs run by `make formal` but not in CI, were not rerun after kills were
+  connected, and four of the six are bounded at depth 10. In simulation the
+  formal properties' queue and buffer watches stop at the first rollback of
+  a run.
 - The ISA simulator comparison runs at VLEN 256 and 128 only.
 - Every simulation so far ran in Verilator. The testbench and the concurrent
   assertions have not yet been run in the team's simulator (see

@@ -121,10 +121,9 @@ All figures come from `make test` at seed 1 (the first seed of each run in
 | restore drain, longest of a run | no target | 6 cycles | 7 cycles | `tb/crowded_rollback/<build>/1` |
 
 The conflict rate is the sum of the conflict pulses over the sum of grant and
-conflict pulses. At the edge points the random mix gives 19.0% (16 lanes,
-four banks, eight read ports) and 5.8% (ELEN 32, three read ports). The
-figure at one lane and two banks was 20.0% before the undo log was
-connected, and its run is being repeated after a checker fix. Register strides of 1, 2 and 4 read on all eight ports of
+conflict pulses. At the edge points the random mix gives 18.9% (one lane,
+two banks), 19.0% (16 lanes, four banks, eight read ports) and 5.8% (ELEN 32,
+three read ports). Register strides of 1, 2 and 4 read on all eight ports of
 the large build give no conflict, and a stride of 8 gives 15.8%
 (`tb/stride_conflict/large/1`).
 

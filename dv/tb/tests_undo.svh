@@ -799,6 +799,7 @@
              round
              ));
       env.reset(2);
+      env.core.hold_commit = 0;
       tick(1);
 
       // an issue in the first cycle after reset, its read next

@@ -207,11 +207,13 @@ Each line is a missing feature, a missed target or a test listed in
 `dv/known_issues.txt`.
 
 - Several undo-log runs fail and are listed in `dv/known_issues.txt` with
-  their reasons. At the large build and in the random speculative runs at
-  ELEN 32 and one lane, the testbench's issue-ready check sees `s_iss_ready`
-  low while its own count gives every sub-log its reservation bound, and the
-  disagreement is not yet traced. `tb/crowded_rollback` reads its live-entry
-  count after its model has taken the kill, a testbench fault.
+  their reasons. At the large build and in the random speculative runs, the
+  testbench's issue-ready check misses a release of undo entries when a
+  commit and a reservation land in one cycle, and then expects `s_iss_ready`
+  high before the block's registered room shows the release. This was
+  traced in one run and is a testbench fault. `tb/crowded_rollback` reads
+  its live-entry count after its model has taken the kill, also a testbench
+  fault.
   `tb/fault_lmul8` at the small and one-lane builds needs more undo entries
   than the build holds. `tb/rollback_reset/small/1` and
   `tb/random_spec/narrow/1` stop on the watchdog for reasons not yet traced.

@@ -215,10 +215,8 @@ Each line is a missing feature, a missed target or a test listed in
   its live-entry count after its model has taken the kill, also a testbench
   fault.
   `tb/fault_lmul8` at the small and one-lane builds needs more undo entries
-  than the build holds. `tb/rollback_reset` stopped on the watchdog because
-  the test kept commits held after its reset; the test now releases them,
-  and its run stays listed until a rerun passes. `tb/random_spec/narrow/1`
-  stops on the watchdog for a reason not yet traced.
+  than the build holds. `tb/random_spec/narrow/1` stops on the watchdog
+  for a reason not yet traced.
 - `tb/log_full` cannot produce ERR_UNDO at the small and ELEN 32 builds,
   because no destination there needs more entries than a sub-log holds. It
   runs at the narrow build (one lane, 16 banks, eight undo words).

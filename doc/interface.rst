@@ -306,27 +306,28 @@ Port timing
 
 Every port is synchronous to ``clk``. The timing budget below is part of the
 port contract, and the synthesis constraints use exactly these figures. The
-clock period is 2,604 ps (384 MHz).
+clock period is 2,604 ps (384 MHz) with 50 ps of clock uncertainty.
 
 ==========================================  ==============================
 signal                                      budget
 ==========================================  ==============================
-request inputs (valid, tag, payload)        valid at most 1,042 ps (40 %)
-                                            after the clock edge, held at
+request inputs (valid, tag, payload),       valid at most 651 ps (25 %)
+commit and kill                             after the clock edge, held at
                                             least 50 ps after it
-ready outputs and ``m_ld_tag_ready``        valid at least 1,042 ps (40 %)
-                                            before the next clock edge
-responses, rollback done, errors, events    valid at least 1,042 ps before
-                                            the next clock edge, held at
+ready outputs and ``m_ld_tag_ready``        valid at least 911 ps (35 %)
+                                            before the next clock edge,
+                                            held at least 50 ps after it
+responses, rollback done, errors, status    valid at least 911 ps before
+and events                                  the next clock edge, held at
                                             least 50 ps after the edge
 ==========================================  ==============================
 
-A ready that depends on the request of the same cycle (the read, write and
-load ports) thus has 520 ps from input to output, less clock uncertainty.
-Requesters are expected to drive requests from flops. The block computes read
-eligibility and bank maps a cycle ahead, so the read port path holds only an
-operand select, the error checks and the bank arbitration. ``rst_n`` is not
-timed before placement.
+Requesters launch valid and payload from flops and take ready into their own
+next-state logic, so a request arrives early in the cycle and a ready is
+needed only at the requester's flops. A ready that depends on the request of
+the same cycle (the read and load ports) thus has about 990 ps from input to
+output. The write ports' and the cross-lane port's readies come from flops of
+the block and one tag compare. ``rst_n`` is not timed before placement.
 
 Instruction life
 ----------------

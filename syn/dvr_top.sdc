@@ -1,8 +1,12 @@
 # Times in picoseconds, the unit of the ASAP7 standard-cell libraries.
 set clock_period 2604
-set input_max [expr {0.40 * $clock_period}]
+
+# Port budgets of the interface specification. Requesters launch valid and payload
+# from flops and take ready into their own next-state logic, so inputs settle within
+# a quarter of the period and outputs are needed 35% of the period before the edge.
+set input_max [expr {0.25 * $clock_period}]
 set input_min 50
-set output_max [expr {0.40 * $clock_period}]
+set output_max [expr {0.35 * $clock_period}]
 set output_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]

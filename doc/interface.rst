@@ -216,9 +216,13 @@ m_rd_err_code          out       NR x 4       error code when refused
 
 A read port's ready is its grant and depends on the request. A request must
 be held, unchanged, until it is granted. The response comes exactly three
-cycles after the grant and is driven from flops. A refused read is granted
-in its first cycle and returns a response with ``m_rd_err`` set, its code and
-zero data.
+cycles after the grant and is driven from flops. A refused read returns a
+response with ``m_rd_err`` set, its code and zero data. A read refused with
+ERR_NOTAG or ERR_OPERAND is granted in its first cycle. The group checks are
+not on the grant path, so a read refused with ERR_RANGE or ERR_ORDER is
+arbitrated as a read of its operand's next group would be: it waits for that
+group's RAW readiness (for nothing when the operand is read to its end) and
+for its bank, within the same 2 x NR bound, and is then granted and dropped.
 
 Write ports (NW of them) and the load port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -227,7 +231,7 @@ Write ports (NW of them) and the load port
 port                   dir       width        meaning
 =====================  ========  ===========  ==============================
 s_wr_valid             in        NW           write request
-s_wr_ready             out       NW           write accepted
+s_wr_ready             out       NW           write taken into the port stage
 s_wr_tag               in        NW x 3       tag of the writer
 s_wr_group             in        NW x GRP_W   destination group index J
 s_wr_data              in        NW x DLEN    group data
@@ -241,23 +245,56 @@ s_ld_data              in        DLEN         group data
 s_ld_elem_en           in        DBYTES       element enables
 s_ld_last              in        1            this return closes the group
 m_ld_tag_ready         out       8            tags the load port takes now
+m_wr_oldest_valid      out       1            an instruction has an open
+                                              destination group
+m_wr_oldest_tag        out       3            the oldest such instruction
+m_wr_accept            out       NW           port p's write was accepted
+m_wr_accept_tag        out       NW x 3       its tag
+m_wr_accept_group      out       NW x GRP_W   its group
+m_ld_accept            out       1            a load return was accepted
 =====================  ========  ===========  ==============================
 
 Bit k of the element enables enables element k of the group at the
 destination EEW. Only the low DLEN / EEW bits are used, and for an EEW 1
 destination bit k enables byte k.
 
+Each write port has a port stage of three entries: two in a pool and one
+kept for the oldest instruction with an open destination group, which
+``m_wr_oldest_tag`` shows when ``m_wr_oldest_valid`` is high. Both outputs
+come from flops. ``s_wr_ready[p]`` is high, out of reset, when a pool entry of
+port p is free, or when the kept entry is free and ``s_wr_tag[p]`` equals
+``m_wr_oldest_tag`` with ``m_wr_oldest_valid`` high. It depends on the request
+only through that one tag compare. An entry freed in a cycle shows in the
+ready of the next, so two pool entries sustain one write per cycle per port.
+
+A write in a port stage is checked every cycle for its errors, its hazards
+and the room of its bank's write queue, and it is accepted when it enters
+that queue, one cycle after its handshake at the earliest. At most one write
+of a port enters a queue per cycle, the oldest instruction's first, and a
+write never passes an earlier write of the same (tag, group) in its stage. A
+write in a port stage is visible to no read and closes nothing.
+
+``m_wr_accept[p]`` pulses in the cycle after a write of port p entered a bank
+queue, with its tag and group, and ``m_ld_accept`` in the cycle after one or
+more load returns left the transfer buffer for the queues. That cycle is the
+first in which a read that depends on the write can be granted.
+
 Unlike the read ports, a write or load offer that is not taken may be
 withdrawn or replaced by another in the next cycle. An execution unit that
 shares a write port between several instructions must offer the oldest
-result it holds, or replace a refused offer with an older one, because a
-younger write can wait on an older write to the same register.
+result it holds, or replace a refused offer with one of the instruction that
+``m_wr_oldest_tag`` names, because a younger write can wait in the pool on an
+older write to the same register.
 
 ``m_ld_tag_ready`` depends on no input of the same cycle. Bit t is high when
 tag t is in flight and the transfer buffer has more free entries than there
 are open instructions older than t. An open instruction is one in flight with
-a destination group not yet closed. Each older open instruction thus keeps one
-entry, and the oldest open instruction can always take the last one.
+a destination group not yet closed. The oldest open instruction keeps two
+entries and every other older open instruction one, so bit t is high when the
+free entries outnumber those kept for the open instructions older than t. A
+return's entry shows free in ``m_ld_tag_ready`` two cycles after its
+handshake at the earliest, so the oldest open load can return one group per
+cycle while younger returns fill the rest of the buffer.
 ``s_ld_ready`` is ``m_ld_tag_ready[s_ld_tag]``, or 1 for a return that is
 refused with an error.
 
@@ -273,7 +310,8 @@ s_xl_tag               in        3          tag of the reading instruction
 s_xl_opnd              in        2          operand code
 s_xl_index             in        VL_W       element index i
 s_xl_last              in        1          last request of the operand
-m_xl_valid             out       1          response, 4 cycles after ready
+m_xl_valid             out       1          response, 6 cycles after the
+                                            handshake
 m_xl_data              out       DLEN       window
 m_xl_err               out       1          the request was refused
 m_xl_err_code          out       4          error code when refused
@@ -285,7 +323,7 @@ Status
 =======================  ====  ==========  ==================================
 port                     dir   width       meaning
 =======================  ====  ==========  ==================================
-m_err_valid              out   NSRC        error, one cycle after the request
+m_err_valid              out   NSRC        error report, one-cycle pulse
 m_err_code               out   NSRC x 4    error code
 m_err_tag                out   NSRC x 3    tag the error belongs to
 m_perf_rd_grant          out   NR          read granted
@@ -376,11 +414,12 @@ value is there:
 
 - RAW: the read is eligible once every older instruction that writes the
   same register group byte has closed the group. It is eligible in the cycle
-  after the closing write is accepted.
+  after the closing write is accepted, which is the cycle of its acceptance
+  pulse.
 - A read of a row with a restore pending waits until the restore is written.
 
 An eligible read is granted within 2 x NR cycles. A dependent read is granted
-in the cycle after its producer's closing write is accepted, unless a request
+in the cycle of its producer's acceptance pulse, unless a request
 of an older instruction, or one that has waited NR cycles, wins its bank that
 cycle. A bank read slot also serves the undo log's save of a queued write,
 which ranks by its tag's age like a read, is never urgent and loses every
@@ -398,7 +437,7 @@ come through one port, in order, and the write with ``s_wr_last`` (or
 closing write, even when all its elements are disabled. Groups outside the
 body are closed from issue.
 
-A write is accepted when it enters the block's write queue: at the handshake
+A write is accepted when it enters a bank write queue: from its port stage
 for a write port, and when it leaves the transfer buffer for the load port.
 A write to a group of register r is accepted only when:
 
@@ -409,6 +448,8 @@ A write to a group of register r is accepted only when:
 
 At most one write per bank is accepted per cycle, oldest instruction first,
 then lower port number, with the load transfer buffer after the write ports.
+A write port's stage offers its oldest instruction's write that is clear of
+its hazards, so a younger write held by a hazard never holds back another.
 
 The bytes written are the element enables AND the body range [vstart, vl),
 expanded at the destination EEW:
@@ -441,8 +482,8 @@ instruction is issued cannot name it.
 
 The slot frees when its instruction is committed and complete: every
 destination body group closed, every operand read to the end, every
-cross-lane operand released, and no write of it left in the transfer buffer
-or the write queues. An instruction with only empty bodies is complete at
+cross-lane operand released, and no write of it left in a port stage, the
+transfer buffer or the write queues. An instruction with only empty bodies is complete at
 issue. A freed slot can be issued the next cycle.
 
 Kill and fault
@@ -499,9 +540,14 @@ until the restore drain ends.
   hold back writes at or above an element that may still fault.
 - A commit and a kill of the same tag in one cycle is ERR_COMMIT, and the
   kill proceeds.
+- A kill drops, in its own cycle, every write of a killed tag in the port
+  stages and every write of a killed tag offered in that cycle, without an
+  error report. A fault of T drops T's writes in the port stages, since the
+  load unit and the issuer fault T only after every group of T holding
+  elements below i is closed.
 - From the cycle after the kill handshake up to and including the cycle of
   rollback done, no write and no load return is accepted, and returns
-  already in the transfer buffer wait.
+  already in the transfer buffer and writes in the port stages wait.
 - Rollback done comes within (live undo entries of the lane / BANKS) + 6
   cycles of the kill handshake.
 
@@ -521,21 +567,39 @@ multiple of DBYTES and G + 1 lies inside the register group. RAW applies to
 every group read. The operand is held against younger writers until the
 request with ``s_xl_last`` is done, or a kill.
 
+The port has a request stage, and ``s_xl_ready`` comes from flops of the
+block and the request's near compare. The stage decodes the request it took,
+and the request takes its banks in the next cycle ahead of every other
+requester of those banks. The response comes six cycles after the
+handshake, whatever the window.
+
 The port holds the upper group of its last window (its only group when it
 needed one). A window of the same tag and operand is near when its group G
 is the held group or the one below it, or is the one above it and the window
-needs G alone. Near windows run at one per cycle, so a slide stream in
-either direction does. Any other window (the first of an operand, a jump,
-most gather elements) takes one cycle to decode before its grants. Two new
-groups in one bank then take consecutive grants, and the ready comes with
-the second. The response comes four cycles after the ready.
+needs G alone. Any window, near or far, is taken at one per cycle, so a
+slide stream in either direction and a gather at random indices both run at
+one window per cycle. ``s_xl_ready`` is high, out of reset, when the stage can
+take a request, no read-port request has waited NR cycles, and:
+
+- for a near window, its new group (if it needs one) is clear of RAW, as a
+  read port's next group would be;
+- for any other window, every group of the operand's register group is clear
+  of RAW;
+- for a request refused with an error, always.
+
+A window whose two new groups lie in one bank takes consecutive grants, so
+the stage takes no request in the cycle after it.
 
 Protocol errors
 ---------------
 
 A refused request is dropped and reported: a read or cross-lane request by
-its response, every other request on its error source one cycle after the
-handshake. A refused request is taken at once (its ready is high).
+its response, a write by its port stage on its error source in the cycle
+after the stage checks it (two cycles after the handshake at the earliest),
+and every other request on its error source one cycle after the handshake.
+A refused load, issue, commit or kill request is taken at once (its ready is
+high). A refused write is taken when its port stage has room, like any
+other, and a refused read as the read port section gives.
 
 =============================================  ===========  ==============
 case                                           code         port

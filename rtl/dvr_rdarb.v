@@ -106,11 +106,11 @@ module dvr_rdarb #(
   // urgent and cannot pass it again, so no wait exceeds the bank's
   // requesters plus NR - 2. Saves are never urgent, so they can delay a
   // request only before it turns urgent, which adds one cycle.
-  // The two cross-lane requesters never name one bank in one cycle, and a
-  // save never wins over a cross-lane request. A save can then take a cycle
-  // from a port only while no cross-lane request that could pass it later
-  // waits on the bank, so every wait stays at 2 x NR - 1 or less. The
-  // counter has room for NR + NREQ - 2 even without these rules.
+  // The cross-lane requests win their banks outright and never wait. The
+  // cross-lane port stops taking windows while a port request would turn
+  // urgent by the window's last grant, so they too take a bank only before
+  // a waiting request turns urgent, and every wait stays at 2 x NR - 1 or
+  // less. The counter has room for NR + NREQ - 2.
   reg [NREQ*WAIT_W-1:0] wait_reg;
   reg [NREQ*WAIT_W-1:0] wait_next;
 
@@ -143,9 +143,10 @@ module dvr_rdarb #(
   end
 
   // ARBITRATION
-  // Bit q of row p is set when requester q wins over p on p's bank. The key
-  // with the requester number as last tiebreak is a strict order, so every
-  // bank keeps exactly one winner.
+  // Bit q of row p is set when requester q wins over p on p's bank. The
+  // cross-lane requests come first, since the two never name one bank, and
+  // the key with the requester number as last tiebreak orders the ports, so
+  // every bank keeps exactly one winner.
   reg [NREQ*NREQ-1:0] req_beaten;
   reg [NREQ-1:0] req_saved;  // a save of the request's bank wins over it
   reg [NREQ-1:0] req_win;
@@ -167,8 +168,11 @@ module dvr_rdarb #(
 
     for (p = 0; p < NREQ; p = p + 1) begin
       for (q = 0; q < NREQ; q = q + 1) begin
-        if (q == p) begin
+        if (q == p || p >= NR) begin
           req_beaten[p*NREQ+q] = 1'b0;
+        end else if (q >= NR) begin
+          req_beaten[p*NREQ+q] = req_valid[q] &&
+              req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W];
         end else if (q < p) begin
           req_beaten[p*NREQ+q] = req_valid[q] &&
               req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W] &&

@@ -127,9 +127,9 @@ module dvr_rdarb_chk #(
   logic [BANKS-1:0] save_loses;  // a request outranks the save
   logic [BANKS-1:0] xl_on_bank;
 
-  // A save is a port request that never waited, after every port. It never
-  // wins over a cross-lane request, so it beats no one on a bank that a
-  // cross-lane request names.
+  // A cross-lane request outranks every port, and a save is a port request
+  // that never waited, after every port. A save thus beats no one on a bank
+  // that a cross-lane request names.
   always_comb begin
     xl_on_bank = '0;
     for (int q = NR; q < NREQ; q++) begin
@@ -137,8 +137,8 @@ module dvr_rdarb_chk #(
     end
     for (int p = 0; p < NREQ; p++) begin
       for (int q = 0; q < NREQ; q++) begin
-        rival_wins[p][q] = q != p && req[q] && req_bank[q] == req_bank[p] &&
-            wins_over(wait_cnt[q], wait_cnt[p], req_age[q], req_age[p], q, p);
+        rival_wins[p][q] = q != p && req[q] && req_bank[q] == req_bank[p] && p < NR &&
+            (q >= NR || wins_over(wait_cnt[q], wait_cnt[p], req_age[q], req_age[p], q, p));
       end
       save_wins[p] = save_req[req_bank[p]] && !xl_on_bank[req_bank[p]] &&
           wins_over(0, wait_cnt[p], save_age[req_bank[p]*TAG_W+:TAG_W], req_age[p], NR, p);
@@ -258,7 +258,11 @@ module dvr_rdarb_chk #(
   end
 
   // CROSS-LANE REQUESTERS
-  // The bound above relies on A and B never naming one bank in one cycle.
+  // The cross-lane port's request stage counts on its grants in the cycle
+  // of the request, and on A and B never naming one bank in one cycle.
+  a_xl_granted :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) xl_grant == xl_req);
+
   a_xl_distinct_banks :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       &xl_req |-> xl_bank[0+:BANK_W] != xl_bank[BANK_W+:BANK_W]);

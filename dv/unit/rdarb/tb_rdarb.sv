@@ -230,12 +230,11 @@ module tb #(
   int max_wait = 0;
   int max_wait_saves = 0;
   int max_wait_xl_burst = 0;  // ports behind a cross-lane request and saves
-  int max_xl_wait = 0;
   int n_xl_resp = 0;
+  int n_xl_pair = 0;
   int n_xl_beats_save = 0;
   int n_xl_port_contend = 0;
   bit saw_xl[NR];  // a cross-lane request shared the port's bank while it waited
-  int xl_wait_cycles[XL_REQS];
   int phase_now = PH_IDLE;
   bit saw_save[NR];  // a save took the port's bank while it waited
 
@@ -255,7 +254,6 @@ module tb #(
     end
     for (int p = 0; p < NR; p++) wait_cycles[p] = 0;
     for (int s = 0; s < RD_LATENCY; s++) exp_xl_valid[s] = '0;
-    for (int k = 0; k < XL_REQS; k++) xl_wait_cycles[k] = 0;
   end
 
   // RESET SCHEDULE
@@ -283,7 +281,6 @@ module tb #(
         saw_save[p] = 1'b0;
         saw_xl[p] = 1'b0;
       end
-      for (int k = 0; k < XL_REQS; k++) xl_wait_cycles[k] = 0;
       save_won_d1 = '0;
       save_won_d2 = '0;
     end else begin
@@ -524,17 +521,7 @@ module tb #(
         end
       end
       for (int k = 0; k < XL_REQS; k++) begin
-        if (xl_req[k] && xl_grant[k]) begin
-          if (xl_wait_cycles[k] > max_xl_wait) max_xl_wait = xl_wait_cycles[k];
-          xl_wait_cycles[k] = 0;
-        end else if (xl_req[k]) begin
-          xl_wait_cycles[k]++;
-          if (xl_wait_cycles[k] >= WAIT_BOUND) begin
-            fail($sformatf("cross-lane %0d waited %0d cycles", k, xl_wait_cycles[k]));
-          end
-        end else begin
-          xl_wait_cycles[k] = 0;
-        end
+        if (xl_req[k] && !xl_grant[k]) fail($sformatf("cross-lane %0d not granted at once", k));
       end
     end
   end
@@ -701,52 +688,62 @@ module tb #(
   end
 
   // CROSS-LANE REQUESTERS
-  // Held until granted, never both on one bank, one age for both. In the
-  // cross-lane burst requester A asks for bank 0 with every port burst, one
-  // step older than the ports, while saves of age 0 ask in every cycle. A
-  // save that could pass A would push the last port to a wait of 2 x NR.
+  // A model of the cross-lane port's request stage. A window taken in one
+  // cycle asks for its banks in the next: A alone, A and B on two banks, or
+  // A and then B on one bank a cycle later (a pair), with no take in the
+  // cycle between. The stage takes no window while a port request would be
+  // urgent by the window's last grant. In the cross-lane burst A asks for
+  // bank 0 at full rate while every port bursts on bank 0 and saves of age
+  // 0 ask in every cycle, so the last port waits 2 x NR - 1 cycles.
+  int xl_port_wait[NR];  // waits at the start of the cycle, counted as the port counts them
+  logic xl_second = 1'b0;  // the pair's B goes next
+
+  initial for (int p = 0; p < NR; p++) xl_port_wait[p] = 0;
+
   always @(posedge clk) begin
-    logic [XL_REQS-1:0] req_next;
-    logic [XL_REQS-1:0] fresh;
-    logic [BANK_W-1:0] bank_next[XL_REQS];
-    int burst_pos;
-    burst_pos = (cycle - HOT_END) % BURST_PERIOD;
-    for (int k = 0; k < XL_REQS; k++) begin
-      logic busy;
-      logic start;
-      busy = xl_req[k] && !(rst_n && xl_grant[k]);
-      req_next[k] = busy;
-      fresh[k] = 1'b0;
-      bank_next[k] = xl_bank[k*BANK_W+:BANK_W];
-      case (phase_now)
-        PH_RANDOM, PH_MIXED: start = $urandom_range(99) < 40;
-        PH_HOT1, PH_HOT2, PH_HOT3: start = $urandom_range(99) < 50;
-        PH_XL_BURST: start = k == 0 && burst_pos == 0;
-        default: start = 1'b0;
-      endcase
-      if (!busy && start) begin
-        req_next[k] = 1'b1;
-        fresh[k] = 1'b1;
-        case (phase_now)
-          PH_HOT1, PH_HOT3, PH_XL_BURST: bank_next[k] = '0;
-          PH_HOT2: bank_next[k] = '1;
-          default: bank_next[k] = BANK_W'($urandom_range(BANKS - 1));
-        endcase
-        xl_row[k*ROW_W+:ROW_W] <= ROW_W'(pick_row());
-      end
+    logic [2:0] urgent_by;
+    logic start;
+    logic two;
+    logic pair;
+    logic [BANK_W-1:0] bank_a;
+    logic [BANK_W-1:0] bank_b;
+    urgent_by = '0;
+    for (int p = 0; p < NR; p++) begin
+      for (int d = 0; d < 3; d++) if (xl_port_wait[p] >= NR - d) urgent_by[d] = 1'b1;
+      xl_port_wait[p] = (rst_n && rd_req[p] && !rd_grant[p]) ? xl_port_wait[p] + 1 : 0;
     end
-    // A new request keeps clear of the other one's bank
-    if (&req_next && bank_next[0] == bank_next[1]) begin
-      if (fresh[1]) bank_next[1] = bank_next[0] + 1'b1;
-      else bank_next[0] = bank_next[1] + 1'b1;
+    case (phase_now)
+      PH_RANDOM, PH_MIXED: start = $urandom_range(99) < 40;
+      PH_HOT1, PH_HOT2, PH_HOT3: start = $urandom_range(99) < 50;
+      PH_XL_BURST: start = 1'b1;
+      default: start = 1'b0;
+    endcase
+    case (phase_now)
+      PH_HOT1, PH_HOT3, PH_XL_BURST: bank_a = '0;
+      PH_HOT2: bank_a = '1;
+      default: bank_a = BANK_W'($urandom_range(BANKS - 1));
+    endcase
+    two  = phase_now != PH_XL_BURST && $urandom_range(99) < 40;
+    pair = $urandom_range(99) < 20;
+    bank_b = pair ? bank_a : bank_a + BANK_W'($urandom_range(1, BANKS - 1));
+
+    if (!rst_n || stop_traffic) begin
+      xl_req <= '0;
+      xl_second <= 1'b0;
+    end else if (xl_second) begin
+      xl_req <= 2'b10;
+      xl_second <= 1'b0;
+      xl_row[ROW_W+:ROW_W] <= ROW_W'(pick_row());
+    end else if (start && !urgent_by[pair ? 2 : 1]) begin
+      xl_req <= {two && !pair, 1'b1};
+      xl_second <= pair;
+      if (pair) n_xl_pair++;
+      xl_bank <= {bank_b, bank_a};
+      xl_row <= {ROW_W'(pick_row()), ROW_W'(pick_row())};
+    end else begin
+      xl_req <= '0;
     end
-    for (int k = 0; k < XL_REQS; k++) begin
-      xl_req[k] <= req_next[k];
-      xl_bank[k*BANK_W+:BANK_W] <= bank_next[k];
-    end
-    if (!(xl_req[0] && !(rst_n && xl_grant[0])) && !(xl_req[1] && !(rst_n && xl_grant[1]))) begin
-      xl_age <= (phase_now == PH_XL_BURST) ? 3'd6 : 3'($urandom);
-    end
+    xl_age <= 3'($urandom);
   end
 
   // END OF TEST
@@ -766,15 +763,15 @@ module tb #(
     $display("save wins %0d over %0d waiting ports, ties lost %0d, urgent losses %0d, words %0d",
              n_save_win, n_save_beats_port, n_save_loses_tie, n_save_loses_urgent, n_save_word);
     $display("max wait with saves at full rate %0d", max_wait_saves);
-    $display("cross-lane words %0d, saves held back %0d, port contention %0d, max wait %0d",
-             n_xl_resp, n_xl_beats_save, n_xl_port_contend, max_xl_wait);
+    $display("cross-lane words %0d (pairs %0d), saves held back %0d, port contention %0d",
+             n_xl_resp, n_xl_pair, n_xl_beats_save, n_xl_port_contend);
     $display("max port wait behind a cross-lane request and saves %0d", max_wait_xl_burst);
     if (n_xl_resp < RUN_CYCLES / 10) fail("too few cross-lane words checked");
     if (n_xl_beats_save < 100 || n_xl_port_contend < 1000)
       fail("too few cross-lane contention cases");
     if (max_wait_xl_burst != WAIT_BOUND - 1)
       fail("the longest wait behind a cross-lane request and saves was not reached");
-    if (max_xl_wait < NR) fail("no cross-lane request turned urgent");
+    if (n_xl_pair < 100) fail("too few cross-lane pairs");
     if (n_resp + n_xl_resp < RUN_CYCLES) fail("too few responses checked");
     if (n_drop_resp < 100) fail("too few dropped requests checked");
     if (n_urgent_grant < 100) fail("too few urgent grants");

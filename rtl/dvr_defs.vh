@@ -87,5 +87,5 @@ localparam integer NSRC = SRC_WRITE + NW;
 
 // LATENCIES
 localparam integer RD_LATENCY = 3;
-localparam integer XL_LATENCY = 4;
+localparam integer XL_LATENCY = 6;  // cross-lane handshake to response
 localparam integer RB_LATENCY = 2;  // kill handshake to rollback done

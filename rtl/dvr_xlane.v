@@ -1,4 +1,4 @@
-// Cross-lane read port: window decode, group requests to the lanes and the byte funnel.
+// Cross-lane read port: request stage, window decode, group requests to the lanes and the byte funnel.
 
 // Every unit takes the full parameter list and the shared header.
 /* verilator lint_off UNUSEDPARAM */
@@ -28,11 +28,11 @@ module dvr_xlane #(
     lk_xlane,
     lk_released,
     lk_drop,
+    lk_written,
     lk_base,
     lk_eew,
     lk_emul,
     lk_frac,
-    lk_age,
     raw_tag,
     raw_word,
     raw_ok,
@@ -40,11 +40,11 @@ module dvr_xlane #(
     rel_tag,
     rel_opnd,
     kill_valid,
+    rd_req,
+    rd_grant,
     xl_req,
     xl_bank,
     xl_row,
-    xl_age,
-    xl_grant,
     xl_rd_data
 );
 
@@ -52,18 +52,21 @@ module dvr_xlane #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer DB_LOG = $clog2(DBYTES);
+  localparam integer WPR_LOG = $clog2(WPR);
   localparam integer GRPX_W = GRP_W + 1;  // group numbers up to H + 2
   localparam integer BYTE_W = VL_W + 3;  // byte offset o of an element
   localparam integer EMUL_W = 2;  // log2 of the registers in the group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
   localparam integer MAP_W = WORD_W + BANK_W + ROW_W;
-  localparam integer STAGES = RD_LATENCY;  // take to shift stage
+  localparam integer PIPE = XL_LATENCY - 1;  // handshake to shift stage
+  localparam integer WAIT_W = $clog2(NR + 1);
+  localparam [WAIT_W-1:0] WAIT_URGENT = NR[WAIT_W-1:0];
 
   // Group data sources at the shift stage, one-hot
   localparam integer SRC_HELD = 0;
-  localparam integer SRC_A = 1;
+  localparam integer SRC_A = 1;  // granted in the first bank cycle
   localparam integer SRC_B = 2;
-  localparam integer SRC_EARLY = 3;
+  localparam integer SRC_B_NOW = 3;  // second group of a same-bank pair
   localparam integer SRC_W = 4;
 
   localparam [GRPX_W-1:0] GROUP_ONE = 1;
@@ -72,8 +75,8 @@ module dvr_xlane #(
   localparam integer VLEN_BYTES = VLEN / 8;
   localparam [BYTE_W-1:0] REG_BYTES = VLEN_BYTES[BYTE_W-1:0];
 
-  localparam integer REQ_A = 0;  // upper candidate H + 1, or the far window's J
-  localparam integer REQ_B = 1;  // lower candidate H - 1, or the far window's J + 1
+  localparam integer REQ_A = 0;  // upper candidate H + 1, or the far window's G
+  localparam integer REQ_B = 1;  // lower candidate H - 1, or the far window's G + 1
 
   // PORTS
   input clk;
@@ -94,11 +97,11 @@ module dvr_xlane #(
   input lk_xlane;
   input lk_released;
   input lk_drop;
+  input lk_written;  // every group of the operand clear of RAW
   input [REG_W-1:0] lk_base;
   input [2:0] lk_eew;
   input [EMUL_W-1:0] lk_emul;
   input [FRAC_W-1:0] lk_frac;
-  input [TAG_W-1:0] lk_age;
 
   output [TAG_W-1:0] raw_tag;
   output [XL_REQS*WORD_W-1:0] raw_word;
@@ -110,11 +113,12 @@ module dvr_xlane #(
 
   input kill_valid;
 
+  input [NR-1:0] rd_req;
+  input [NR-1:0] rd_grant;
+
   output [XL_REQS-1:0] xl_req;
   output [XL_REQS*BANK_W-1:0] xl_bank;
   output [XL_REQS*ROW_W-1:0] xl_row;
-  output [TAG_W-1:0] xl_age;
-  input [XL_REQS-1:0] xl_grant;
   input [XL_REQS*DLEN-1:0] xl_rd_data;
 
   // HELPERS
@@ -161,18 +165,6 @@ module dvr_xlane #(
     end
   endfunction
 
-  function [DB_LOG-1:0] byte_offset;
-    input [DB_LOG+2:0] low;  // index bits below the group at EEW 1
-    input [2:0] eew;
-    begin
-      if (eew == EEW_1) begin
-        byte_offset = low[DB_LOG+2:3];
-      end else begin
-        byte_offset = low[DB_LOG-1:0] << eew[1:0];
-      end
-    end
-  endfunction
-
   // Lowest index bit of the group, so G = index >> group_position(EEW)
   function integer group_position;
     input [2:0] eew;
@@ -216,6 +208,107 @@ module dvr_xlane #(
     end
   endfunction
 
+  // REGISTER BANK OFFSETS
+  // Group g of register r lies in bank (offset(r) + g) mod BANKS, where
+  // offset(r) is the bank of the register's group 0, a constant per register.
+  wire [NREGS*BANK_W-1:0] reg_offset;
+
+  genvar r;
+  generate
+    for (r = 0; r < NREGS; r = r + 1) begin : g_offset
+      localparam [REG_W-1:0] REGISTER = r;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WORD_W-1:0] word;
+      wire [ROW_W-1:0] row;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      dvr_map #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_map (
+          .base_reg(REGISTER),
+          .group({GRP_W{1'b0}}),
+          .word(word),
+          .bank(reg_offset[r*BANK_W+:BANK_W]),
+          .row(row)
+      );
+    end
+  endgenerate
+
+  // Word, bank and row of group J of the operand based at base. Groups past
+  // the register group give a map that is never requested.
+  function [MAP_W-1:0] group_map;
+    input [REG_W-1:0] base;
+    input [GRPX_W-1:0] group;
+    input [NREGS*BANK_W-1:0] offsets;
+    reg [WORD_W+GRPX_W-1:0] sum;
+    reg [WORD_W-1:0] word;
+    reg [REG_W-1:0] register;
+    reg [BANK_W-1:0] group_low;  // group index inside the register, mod BANKS
+    reg [BANK_W-1:0] bank;
+    reg [ROW_W-1:0] row;
+    integer b;
+    begin
+      sum = {{(WORD_W + GRPX_W - REG_W) {1'b0}}, base} << WPR_LOG;
+      sum = sum + {{WORD_W{1'b0}}, group};
+      word = sum[WORD_W-1:0];
+      register = word[WORD_W-1-:REG_W];
+      for (b = 0; b < BANK_W; b = b + 1) begin
+        group_low[b] = (b < WPR_LOG) && word[b];
+      end
+      bank = offsets[register*BANK_W+:BANK_W] + group_low;
+      row = (ROWS > 1) ? word[WORD_W-1-:ROW_W] : {ROW_W{1'b0}};
+      group_map = {word, bank, row};
+    end
+  endfunction
+
+  // READ-PORT WAITS
+  // The stage's request takes its banks ahead of every read port, so it
+  // stops while a read-port request would be urgent by its last grant:
+  // urgent_in_reg[d] is set when one has waited NR - d cycles or more. The
+  // counts repeat those of the lanes' arbiters from the same requests and
+  // grants, so that the hold comes from flops of this unit.
+  reg [NR*WAIT_W-1:0] wait_reg;
+  reg [NR*WAIT_W-1:0] wait_next;
+  reg [2:0] urgent_in_reg;
+  reg [2:0] urgent_in_next;
+
+  always @* begin : p_wait
+    integer p;
+    integer d;
+    urgent_in_next = 3'b000;
+    for (p = 0; p < NR; p = p + 1) begin
+      if (!rd_req[p] || rd_grant[p]) begin
+        wait_next[p*WAIT_W+:WAIT_W] = {WAIT_W{1'b0}};
+      end else if (wait_reg[p*WAIT_W+:WAIT_W] == WAIT_URGENT) begin
+        wait_next[p*WAIT_W+:WAIT_W] = WAIT_URGENT;
+      end else begin
+        wait_next[p*WAIT_W+:WAIT_W] = wait_reg[p*WAIT_W+:WAIT_W] + 1'b1;
+      end
+      for (d = 0; d < 3; d = d + 1) begin
+        if (wait_next[p*WAIT_W+:WAIT_W] >= WAIT_URGENT - d[WAIT_W-1:0]) begin
+          urgent_in_next[d] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_reg <= {NR * WAIT_W{1'b0}};
+      urgent_in_reg <= 3'b000;
+    end else begin
+      wait_reg <= wait_next;
+      urgent_in_reg <= urgent_in_next;
+    end
+  end
+
   // STREAM STATE
   reg ctx_valid_reg;
   reg ctx_valid_next;
@@ -227,10 +320,8 @@ module dvr_xlane #(
   reg [REG_W-1:0] ctx_base_next;
   reg [2:0] ctx_eew_reg;
   reg [2:0] ctx_eew_next;
-  reg [EMUL_W-1:0] ctx_emul_reg;
-  reg [EMUL_W-1:0] ctx_emul_next;
-  reg [FRAC_W-1:0] ctx_frac_reg;
-  reg [FRAC_W-1:0] ctx_frac_next;
+  reg [GRPX_W-1:0] ctx_count_reg;  // groups of the register group
+  reg [GRPX_W-1:0] ctx_count_next;
   reg [GRPX_W-1:0] held_reg;  // upper group H of the last window
   reg [GRPX_W-1:0] held_next;
   reg [MAP_W-1:0] up_map_reg;  // word, bank and row of H + 1
@@ -248,40 +339,21 @@ module dvr_xlane #(
   reg [VL_W-1:0] target_up_reg;
   reg [VL_W-1:0] target_up_next;
 
-  // FAR WINDOW STATE
-  reg far_valid_reg;
-  reg far_valid_next;
-  reg [TAG_W-1:0] far_tag_reg;
-  reg [TAG_W-1:0] far_tag_next;
-  reg [OPND_W-1:0] far_opnd_reg;
-  reg [OPND_W-1:0] far_opnd_next;
-  reg [VL_W-1:0] far_index_reg;
-  reg [VL_W-1:0] far_index_next;
-  reg [REG_W-1:0] far_base_reg;
-  reg [REG_W-1:0] far_base_next;
-  reg [2:0] far_eew_reg;
-  reg [2:0] far_eew_next;
-  reg [EMUL_W-1:0] far_emul_reg;
-  reg [EMUL_W-1:0] far_emul_next;
-  reg [FRAC_W-1:0] far_frac_reg;
-  reg [FRAC_W-1:0] far_frac_next;
-  reg [GRPX_W-1:0] far_group_reg;  // J
-  reg [GRPX_W-1:0] far_group_next;
-  reg [DB_LOG-1:0] far_shift_reg;
-  reg [DB_LOG-1:0] far_shift_next;
-  reg far_upper_reg;  // J + 1 is needed
-  reg far_upper_next;
-  reg far_same_bank_reg;  // J and J + 1 in one bank
-  reg far_same_bank_next;
-  reg [4*MAP_W-1:0] far_map_reg;  // J - 1 to J + 2
-  reg [4*MAP_W-1:0] far_map_next;
-  reg far_lower_done_reg;
-  reg far_lower_done_next;
-  reg far_upper_done_reg;
-  reg far_upper_done_next;
+  // REQUEST STAGE
+  reg st_valid_reg;  // a window was taken in the last cycle
+  reg st_a_reg;  // its bank requests in the first bank cycle
+  reg st_b_reg;
+  reg st_pair_reg;  // B waits a cycle, since A and B share a bank
+  reg st_second_reg;  // the pair's second bank cycle
+  reg st_last_reg;
+  reg [TAG_W-1:0] st_tag_reg;
+  reg [OPND_W-1:0] st_opnd_reg;
+  reg [BANK_W+ROW_W-1:0] st_a_map_reg;  // bank and row
+  reg [BANK_W+ROW_W-1:0] st_b_map_reg;
 
   // LOOKUP DECODE
-  // The lookup fields decide the errors and feed the far window's decode.
+  // The lookup fields decide the errors and decode a far window into the
+  // stage, off the path to the ready.
   wire [BYTE_W-1:0] lk_byte = element_byte(s_xl_index, lk_eew);
   wire [DB_LOG-1:0] lk_shift = lk_byte[DB_LOG-1:0];
   wire [GRPX_W-1:0] lk_count = group_count(lk_emul, lk_frac);
@@ -289,6 +361,11 @@ module dvr_xlane #(
   wire [GRPX_W-1:0] lk_group_up = lk_group + GROUP_ONE;
   wire lk_in_range = lk_byte < group_bytes(lk_emul, lk_frac);
   wire lk_upper = (lk_shift != {DB_LOG{1'b0}}) && (lk_group_up < lk_count);
+
+  // A window with last in the stage has not yet reached the lookup as a
+  // release, so a request behind it for the same operand is refused here.
+  wire st_releasing = st_valid_reg && st_last_reg && s_xl_tag == st_tag_reg &&
+      s_xl_opnd == st_opnd_reg;
 
   reg [ERR_W-1:0] req_code;
 
@@ -299,7 +376,7 @@ module dvr_xlane #(
       req_code = ERR_OPERAND;
     end else if (!lk_in_range) begin
       req_code = ERR_RANGE;
-    end else if (lk_released) begin
+    end else if (lk_released || st_releasing) begin
       req_code = ERR_ORDER;
     end else begin
       req_code = ERR_NONE;
@@ -307,26 +384,23 @@ module dvr_xlane #(
   end
 
   wire req_live = s_xl_valid && !lk_drop && rst_n;
-  wire req_err = req_live && (req_code != ERR_NONE);
-  wire req_ok = req_live && (req_code == ERR_NONE);
+  wire req_err = req_code != ERR_NONE;
 
   // NEAR WINDOW DECODE
   // Only the index is late here. The stream's EEW is fixed, so the group
   // compares run on the raw index bits against H - 1, H and H + 1 shifted
   // into index position, all from flops.
-  wire [DB_LOG-1:0] near_shift = byte_offset(s_xl_index[DB_LOG+2:0], ctx_eew_reg);
   wire near_aligned = (s_xl_index & offset_mask_reg) == {VL_W{1'b0}};
 
-  wire [GRPX_W-1:0] ctx_count = group_count(ctx_emul_reg, ctx_frac_reg);
-  wire [GRPX_W-1:0] held_down = held_reg - GROUP_ONE;
   wire [GRPX_W-1:0] held_up = held_reg + GROUP_ONE;
   wire [GRPX_W-1:0] held_up2 = held_reg + GROUP_TWO;
+  wire [GRPX_W-1:0] held_down = held_reg - GROUP_ONE;
+  wire [GRPX_W-1:0] held_down2 = held_reg - GROUP_TWO;
   wire down_exists = held_reg != {GRPX_W{1'b0}};
-  wire up_exists = held_up < ctx_count;
-  wire up2_exists = held_up2 < ctx_count;
+  wire up_exists = held_up < ctx_count_reg;
+  wire up2_exists = held_up2 < ctx_count_reg;
 
-  wire ctx_match = ctx_valid_reg && !far_valid_reg && s_xl_tag == ctx_tag_reg &&
-      s_xl_opnd == ctx_opnd_reg;
+  wire ctx_match = ctx_valid_reg && s_xl_tag == ctx_tag_reg && s_xl_opnd == ctx_opnd_reg;
   wire at_held = ((s_xl_index ^ target_held_reg) & group_mask_reg) == {VL_W{1'b0}};
   wire at_down = down_exists && ((s_xl_index ^ target_down_reg) & group_mask_reg) == {VL_W{1'b0}};
   wire at_up = up_exists && ((s_xl_index ^ target_up_reg) & group_mask_reg) == {VL_W{1'b0}};
@@ -337,140 +411,56 @@ module dvr_xlane #(
   wire near_need_a = near_up_new || near_up_only;
   wire near_need_b = at_down;
 
-  wire near_take = req_ok && near_hit && (near_need_a ? xl_grant[REQ_A] :
-      near_need_b ? xl_grant[REQ_B] : 1'b1);
+  // READY
+  // A near window waits for its new group's readiness, a far one for the
+  // whole register group. The stage request's last grant comes one cycle
+  // after the handshake for a near window and up to two for a far one, which
+  // sets how early a waiting read port stops it.
+  wire near_clear = near_need_a ? raw_ok[REQ_A] : near_need_b ? raw_ok[REQ_B] : 1'b1;
+  wire near_stop = (near_need_a || near_need_b) ? urgent_in_reg[1] : urgent_in_reg[0];
+  wire far_stop = urgent_in_reg[2];
+  wire stage_busy = st_pair_reg;
 
-  // FAR WINDOW
-  wire far_match = far_valid_reg && s_xl_tag == far_tag_reg && s_xl_opnd == far_opnd_reg &&
-      s_xl_index == far_index_reg;
-  wire far_active = req_ok && far_match;
-  wire far_lower_now = far_lower_done_reg || xl_grant[REQ_A];
-  wire far_upper_now = !far_upper_reg || far_upper_done_reg || xl_grant[REQ_B];
-  wire far_take = far_active && far_lower_now && far_upper_now;
-  wire far_decode = req_ok && !near_hit && !far_match;
+  reg req_go;
 
-  // BANK REQUESTS
-  // A and B never name one bank in one cycle, so every bank sees at most one
-  // cross-lane requester and the read ports keep their wait bound.
-  // The requests do not wait for the error checks, which stay off the path
-  // to the lanes. A refused request that matches the stream (possible only
-  // against the protocol) can take a bank read, whose data is dropped.
-  wire [MAP_W-1:0] far_map_lower = far_map_reg[1*MAP_W+:MAP_W];
-  wire [MAP_W-1:0] far_map_upper = far_map_reg[2*MAP_W+:MAP_W];
-  wire [MAP_W-1:0] map_a = far_valid_reg ? far_map_lower : up_map_reg;
-  wire [MAP_W-1:0] map_b = far_valid_reg ? far_map_upper : down_map_reg;
+  always @* begin
+    if (req_err) begin
+      req_go = !urgent_in_reg[0];
+    end else if (near_hit) begin
+      req_go = near_clear && !near_stop;
+    end else begin
+      req_go = lk_written && !far_stop;
+    end
+  end
 
-  assign xl_req[REQ_A] = req_live && raw_ok[REQ_A] &&
-      ((near_hit && near_need_a) || (far_match && !far_lower_done_reg));
-  assign xl_req[REQ_B] = req_live && raw_ok[REQ_B] &&
-      ((near_hit && near_need_b) || (far_match && far_upper_reg && !far_upper_done_reg &&
-      (!far_same_bank_reg || far_lower_done_reg)));
-  assign xl_bank = {map_b[ROW_W+:BANK_W], map_a[ROW_W+:BANK_W]};
-  assign xl_row = {map_b[ROW_W-1:0], map_a[ROW_W-1:0]};
-  assign xl_age = lk_age;
+  assign s_xl_ready = req_live && !stage_busy && req_go;
 
-  assign raw_tag = far_valid_reg ? far_tag_reg : ctx_tag_reg;
-  assign raw_word = {map_b[MAP_W-1-:WORD_W], map_a[MAP_W-1-:WORD_W]};
-
-  wire req_take = near_take || far_take;
-  assign s_xl_ready = req_err || req_take;
-
-  // NEIGHBOUR MAPS
-  wire [MAP_W-1:0] map_held_down2;
-  wire [MAP_W-1:0] map_held;
-  wire [MAP_W-1:0] map_held_up2;
-  wire [GRP_W-1:0] held_down2 = held_reg[GRP_W-1:0] - GROUP_TWO[GRP_W-1:0];
-
-  dvr_map #(
-      .VLEN(VLEN),
-      .LANES(LANES),
-      .BANKS(BANKS),
-      .ELEN(ELEN),
-      .NR(NR),
-      .NW(NW),
-      .UNDO_DEPTH(UNDO_DEPTH),
-      .NREGS(NREGS)
-  ) u_map_down2 (
-      .base_reg(ctx_base_reg),
-      .group(held_down2),
-      .word(map_held_down2[MAP_W-1-:WORD_W]),
-      .bank(map_held_down2[ROW_W+:BANK_W]),
-      .row(map_held_down2[ROW_W-1:0])
-  );
-
-  dvr_map #(
-      .VLEN(VLEN),
-      .LANES(LANES),
-      .BANKS(BANKS),
-      .ELEN(ELEN),
-      .NR(NR),
-      .NW(NW),
-      .UNDO_DEPTH(UNDO_DEPTH),
-      .NREGS(NREGS)
-  ) u_map_held (
-      .base_reg(ctx_base_reg),
-      .group(held_reg[GRP_W-1:0]),
-      .word(map_held[MAP_W-1-:WORD_W]),
-      .bank(map_held[ROW_W+:BANK_W]),
-      .row(map_held[ROW_W-1:0])
-  );
-
-  dvr_map #(
-      .VLEN(VLEN),
-      .LANES(LANES),
-      .BANKS(BANKS),
-      .ELEN(ELEN),
-      .NR(NR),
-      .NW(NW),
-      .UNDO_DEPTH(UNDO_DEPTH),
-      .NREGS(NREGS)
-  ) u_map_up2 (
-      .base_reg(ctx_base_reg),
-      .group(held_up2[GRP_W-1:0]),
-      .word(map_held_up2[MAP_W-1-:WORD_W]),
-      .bank(map_held_up2[ROW_W+:BANK_W]),
-      .row(map_held_up2[ROW_W-1:0])
-  );
+  wire take = s_xl_ready;
+  wire take_ok = take && !req_err;
+  wire take_near = take_ok && near_hit;
+  wire take_far = take_ok && !near_hit;
 
   // FAR WINDOW MAPS
-  // Groups J - 1 to J + 2 of the request, for the window and for the
-  // candidates around its upper group.
-  wire [4*MAP_W-1:0] lk_map;
+  // Groups G - 1 to G + 2 of the request: G and G + 1 for the stage, and
+  // the candidates around the new held group.
+  wire [MAP_W-1:0] map_far_down = group_map(lk_base, lk_group - GROUP_ONE, reg_offset);
+  wire [MAP_W-1:0] map_far_lower = group_map(lk_base, lk_group, reg_offset);
+  wire [MAP_W-1:0] map_far_upper = group_map(lk_base, lk_group_up, reg_offset);
+  wire [MAP_W-1:0] map_far_up2 = group_map(lk_base, lk_group + GROUP_TWO, reg_offset);
+  wire far_pair = lk_upper &&
+      map_far_lower[ROW_W+:BANK_W] == map_far_upper[ROW_W+:BANK_W];
+  wire [GRPX_W-1:0] far_held = lk_upper ? lk_group_up : lk_group;
 
-  genvar m;
-  generate
-    for (m = 0; m < 4; m = m + 1) begin : g_far_map
-      localparam [GRP_W-1:0] STEP = m;
-      wire [GRP_W-1:0] group = lk_group[GRP_W-1:0] + STEP - GROUP_ONE[GRP_W-1:0];
-
-      dvr_map #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_map (
-          .base_reg(lk_base),
-          .group(group),
-          .word(lk_map[m*MAP_W+MAP_W-1-:WORD_W]),
-          .bank(lk_map[m*MAP_W+ROW_W+:BANK_W]),
-          .row(lk_map[m*MAP_W+:ROW_W])
-      );
-    end
-  endgenerate
+  // NEIGHBOUR MAPS
+  wire [MAP_W-1:0] map_held_down2 = group_map(ctx_base_reg, held_down2, reg_offset);
+  wire [MAP_W-1:0] map_held = group_map(ctx_base_reg, held_reg, reg_offset);
+  wire [MAP_W-1:0] map_held_up2 = group_map(ctx_base_reg, held_up2, reg_offset);
 
   // STREAM UPDATE
   // A near window moves H by one group at most, and the candidate maps
-  // follow from the neighbour maps computed a cycle ahead.
+  // follow from the neighbour maps. A far window starts the stream afresh.
   wire near_move_up = near_up_new || near_up_only;
   wire near_move_down = at_down && near_aligned;
-  wire [MAP_W-1:0] far_map_down = far_map_reg[0*MAP_W+:MAP_W];
-  wire [MAP_W-1:0] far_map_up2 = far_map_reg[3*MAP_W+:MAP_W];
-  wire [GRPX_W-1:0] far_held = far_upper_reg ? far_group_reg + GROUP_ONE : far_group_reg;
-  wire [GRPX_W-1:0] held_down2_wide = held_reg - GROUP_TWO;
 
   always @* begin
     ctx_valid_next = ctx_valid_reg;
@@ -478,8 +468,7 @@ module dvr_xlane #(
     ctx_opnd_next = ctx_opnd_reg;
     ctx_base_next = ctx_base_reg;
     ctx_eew_next = ctx_eew_reg;
-    ctx_emul_next = ctx_emul_reg;
-    ctx_frac_next = ctx_frac_reg;
+    ctx_count_next = ctx_count_reg;
     held_next = held_reg;
     up_map_next = up_map_reg;
     down_map_next = down_map_reg;
@@ -489,93 +478,47 @@ module dvr_xlane #(
     target_down_next = target_down_reg;
     target_up_next = target_up_reg;
 
-    if (near_take && near_move_up) begin
+    if (take_near && near_move_up) begin
       held_next = held_up;
       up_map_next = map_held_up2;
       down_map_next = map_held;
       target_held_next = target_up_reg;
       target_down_next = target_held_reg;
       target_up_next = group_target(held_up2, ctx_eew_reg);
-    end else if (near_take && near_move_down) begin
+    end else if (take_near && near_move_down) begin
       held_next = held_down;
       up_map_next = map_held;
       down_map_next = map_held_down2;
       target_held_next = target_down_reg;
-      target_down_next = group_target(held_down2_wide, ctx_eew_reg);
+      target_down_next = group_target(held_down2, ctx_eew_reg);
       target_up_next = target_held_reg;
     end
 
-    if (far_take) begin
+    if (take_far) begin
       ctx_valid_next = 1'b1;
-      ctx_tag_next = far_tag_reg;
-      ctx_opnd_next = far_opnd_reg;
-      ctx_base_next = far_base_reg;
-      ctx_eew_next = far_eew_reg;
-      ctx_emul_next = far_emul_reg;
-      ctx_frac_next = far_frac_reg;
-      group_mask_next = group_mask(far_eew_reg);
-      offset_mask_next = offset_mask(far_eew_reg);
+      ctx_tag_next = s_xl_tag;
+      ctx_opnd_next = s_xl_opnd;
+      ctx_base_next = lk_base;
+      ctx_eew_next = lk_eew;
+      ctx_count_next = lk_count;
+      group_mask_next = group_mask(lk_eew);
+      offset_mask_next = offset_mask(lk_eew);
       held_next = far_held;
-      target_held_next = group_target(far_held, far_eew_reg);
-      target_down_next = group_target(far_held - GROUP_ONE, far_eew_reg);
-      target_up_next = group_target(far_held + GROUP_ONE, far_eew_reg);
-      if (far_upper_reg) begin
-        up_map_next   = far_map_up2;
-        down_map_next = far_map_lower;
+      target_held_next = group_target(far_held, lk_eew);
+      target_down_next = group_target(far_held - GROUP_ONE, lk_eew);
+      target_up_next = group_target(far_held + GROUP_ONE, lk_eew);
+      if (lk_upper) begin
+        up_map_next   = map_far_up2;
+        down_map_next = map_far_lower;
       end else begin
-        up_map_next   = far_map_upper;
-        down_map_next = far_map_down;
+        up_map_next   = map_far_upper;
+        down_map_next = map_far_down;
       end
     end
 
     // The operand is released with last, so its stream ends there.
-    if (kill_valid || (req_take && s_xl_last)) begin
+    if (kill_valid || (take_ok && s_xl_last)) begin
       ctx_valid_next = 1'b0;
-    end
-  end
-
-  // FAR WINDOW UPDATE
-  always @* begin
-    far_valid_next = far_valid_reg;
-    far_tag_next = far_tag_reg;
-    far_opnd_next = far_opnd_reg;
-    far_index_next = far_index_reg;
-    far_base_next = far_base_reg;
-    far_eew_next = far_eew_reg;
-    far_emul_next = far_emul_reg;
-    far_frac_next = far_frac_reg;
-    far_group_next = far_group_reg;
-    far_shift_next = far_shift_reg;
-    far_upper_next = far_upper_reg;
-    far_same_bank_next = far_same_bank_reg;
-    far_map_next = far_map_reg;
-    far_lower_done_next = far_lower_done_reg;
-    far_upper_done_next = far_upper_done_reg;
-
-    if (far_decode) begin
-      far_valid_next = 1'b1;
-      far_tag_next = s_xl_tag;
-      far_opnd_next = s_xl_opnd;
-      far_index_next = s_xl_index;
-      far_base_next = lk_base;
-      far_eew_next = lk_eew;
-      far_emul_next = lk_emul;
-      far_frac_next = lk_frac;
-      far_group_next = lk_group;
-      far_shift_next = lk_shift;
-      far_upper_next = lk_upper;
-      far_same_bank_next = lk_upper &&
-          lk_map[1*MAP_W+ROW_W+:BANK_W] == lk_map[2*MAP_W+ROW_W+:BANK_W];
-      far_map_next = lk_map;
-      far_lower_done_next = 1'b0;
-      far_upper_done_next = 1'b0;
-    end else if (far_active) begin
-      far_lower_done_next = far_lower_now;
-      far_upper_done_next = far_upper_done_reg || xl_grant[REQ_B];
-    end
-
-    if (far_take || kill_valid) begin
-      far_valid_next = 1'b0;
     end
   end
 
@@ -583,22 +526,15 @@ module dvr_xlane #(
     if (!rst_n) begin
       ctx_valid_reg <= 1'b0;
       held_reg <= {GRPX_W{1'b0}};
-      far_valid_reg <= 1'b0;
-      far_lower_done_reg <= 1'b0;
-      far_upper_done_reg <= 1'b0;
     end else begin
       ctx_valid_reg <= ctx_valid_next;
       held_reg <= held_next;
-      far_valid_reg <= far_valid_next;
-      far_lower_done_reg <= far_lower_done_next;
-      far_upper_done_reg <= far_upper_done_next;
     end
     ctx_tag_reg <= ctx_tag_next;
     ctx_opnd_reg <= ctx_opnd_next;
     ctx_base_reg <= ctx_base_next;
     ctx_eew_reg <= ctx_eew_next;
-    ctx_emul_reg <= ctx_emul_next;
-    ctx_frac_reg <= ctx_frac_next;
+    ctx_count_reg <= ctx_count_next;
     up_map_reg <= up_map_next;
     down_map_reg <= down_map_next;
     group_mask_reg <= group_mask_next;
@@ -606,145 +542,152 @@ module dvr_xlane #(
     target_held_reg <= target_held_next;
     target_down_reg <= target_down_next;
     target_up_reg <= target_up_next;
-    far_tag_reg <= far_tag_next;
-    far_opnd_reg <= far_opnd_next;
-    far_index_reg <= far_index_next;
-    far_base_reg <= far_base_next;
-    far_eew_reg <= far_eew_next;
-    far_emul_reg <= far_emul_next;
-    far_frac_reg <= far_frac_next;
-    far_group_reg <= far_group_next;
-    far_shift_reg <= far_shift_next;
-    far_upper_reg <= far_upper_next;
-    far_same_bank_reg <= far_same_bank_next;
-    far_map_reg <= far_map_next;
   end
 
-  // RELEASE
-  reg rel_valid_reg;
-  reg [TAG_W-1:0] rel_tag_reg;
-  reg [OPND_W-1:0] rel_opnd_reg;
+  assign raw_tag  = ctx_tag_reg;
+  assign raw_word = {down_map_reg[MAP_W-1-:WORD_W], up_map_reg[MAP_W-1-:WORD_W]};
 
+  // STAGE UPDATE
+  // The stage's groups were cleared of RAW at the handshake and stay clear,
+  // so its requests go to the lanes unconditionally.
   always @(posedge clk) begin
     if (!rst_n) begin
-      rel_valid_reg <= 1'b0;
+      st_valid_reg  <= 1'b0;
+      st_a_reg      <= 1'b0;
+      st_b_reg      <= 1'b0;
+      st_pair_reg   <= 1'b0;
+      st_second_reg <= 1'b0;
     end else begin
-      rel_valid_reg <= req_take && s_xl_last;
+      st_valid_reg  <= take_ok;
+      st_a_reg      <= take_far || (take_near && near_need_a);
+      st_b_reg      <= (take_far && lk_upper) || (take_near && near_need_b);
+      st_pair_reg   <= take_far && far_pair;
+      st_second_reg <= st_pair_reg;
     end
-    rel_tag_reg  <= s_xl_tag;
-    rel_opnd_reg <= s_xl_opnd;
+    if (take) begin
+      st_last_reg <= s_xl_last;
+      st_tag_reg  <= s_xl_tag;
+      st_opnd_reg <= s_xl_opnd;
+    end
+    if (take_ok) begin
+      st_a_map_reg <= take_far ? map_far_lower[BANK_W+ROW_W-1:0] : up_map_reg[BANK_W+ROW_W-1:0];
+      st_b_map_reg <= take_far ? map_far_upper[BANK_W+ROW_W-1:0] : down_map_reg[BANK_W+ROW_W-1:0];
+    end
   end
 
-  assign rel_valid = rel_valid_reg;
-  assign rel_tag   = rel_tag_reg;
-  assign rel_opnd  = rel_opnd_reg;
+  // BANK REQUESTS
+  // Gated with the reset, as the response valid is, so a window in the
+  // stage when reset is asserted reads no bank in the reset cycle.
+  assign xl_req[REQ_A] = st_a_reg && rst_n;
+  assign xl_req[REQ_B] = ((st_b_reg && !st_pair_reg) || st_second_reg) && rst_n;
+  assign xl_bank = {st_b_map_reg[ROW_W+:BANK_W], st_a_map_reg[ROW_W+:BANK_W]};
+  assign xl_row = {st_b_map_reg[ROW_W-1:0], st_a_map_reg[ROW_W-1:0]};
+
+  // RELEASE
+  // The release comes with the last window's last grant, so a younger
+  // writer is accepted no earlier than the cycle of that bank read and
+  // reaches no read of the window through the bypass.
+  assign rel_valid = st_last_reg && ((st_valid_reg && !st_pair_reg) || st_second_reg);
+  assign rel_tag   = st_tag_reg;
+  assign rel_opnd  = st_opnd_reg;
 
   // SOURCE SELECTS
-  reg [ SRC_W-1:0] take_lower_sel;
-  reg [ SRC_W-1:0] take_upper_sel;
-  reg [DB_LOG-1:0] take_shift;
-  reg [FRAC_W-1:0] take_frac;
+  reg [SRC_W-1:0] take_lower_sel;
+  reg [SRC_W-1:0] take_upper_sel;
 
   always @* begin
     take_lower_sel = {SRC_W{1'b0}};
     take_upper_sel = {SRC_W{1'b0}};
-    take_shift = near_shift;
-    take_frac = ctx_frac_reg;
-    if (far_take) begin
-      take_shift = far_shift_reg;
-      take_frac = far_frac_reg;
-      take_lower_sel[SRC_A] = !far_lower_done_reg;
-      take_lower_sel[SRC_EARLY] = far_lower_done_reg;
-      take_upper_sel[SRC_B] = far_upper_reg && !far_upper_done_reg;
-      take_upper_sel[SRC_EARLY] = far_upper_reg && far_upper_done_reg;
-    end else if (at_held) begin
+    if (take_far) begin
+      take_lower_sel[SRC_A] = 1'b1;
+      take_upper_sel[SRC_B] = lk_upper && !far_pair;
+      take_upper_sel[SRC_B_NOW] = far_pair;
+    end else if (take_near && at_held) begin
       take_lower_sel[SRC_HELD] = 1'b1;
       take_upper_sel[SRC_A] = near_up_new;
-    end else if (at_down) begin
+    end else if (take_near && at_down) begin
       take_lower_sel[SRC_B] = 1'b1;
       take_upper_sel[SRC_HELD] = !near_aligned;
-    end else begin
+    end else if (take_near) begin
       take_lower_sel[SRC_A] = 1'b1;
     end
   end
 
-  // EARLY GRANT CAPTURE
-  // A far window granted one group before its ready keeps that group's words
-  // here until its shift stage.
-  wire early_a = far_active && !far_take && xl_grant[REQ_A];
-  wire early_b = far_active && !far_take && xl_grant[REQ_B];
-
-  reg [STAGES-1:0] early_valid_reg;
-  reg [STAGES-1:0] early_from_b_reg;
-  reg [DLEN-1:0] early_data_reg;
+  // RESPONSE PIPELINE
+  reg [PIPE-1:0] pipe_valid_reg;
+  reg [PIPE-1:0] pipe_err_reg;
+  reg [PIPE*ERR_W-1:0] pipe_code_reg;
+  reg [PIPE*DB_LOG-1:0] pipe_shift_reg;
+  reg [PIPE*SRC_W-1:0] pipe_lower_reg;
+  reg [PIPE*SRC_W-1:0] pipe_upper_reg;
+  reg [PIPE*FRAC_W-1:0] pipe_frac_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      early_valid_reg <= {STAGES{1'b0}};
+      pipe_valid_reg <= {PIPE{1'b0}};
+      pipe_err_reg   <= {PIPE{1'b0}};
+      pipe_lower_reg <= {PIPE * SRC_W{1'b0}};
+      pipe_upper_reg <= {PIPE * SRC_W{1'b0}};
     end else begin
-      early_valid_reg <= {early_valid_reg[STAGES-2:0], early_a || early_b};
+      pipe_valid_reg <= {pipe_valid_reg[PIPE-2:0], take};
+      pipe_err_reg   <= {pipe_err_reg[PIPE-2:0], take && req_err};
+      pipe_lower_reg <= {pipe_lower_reg[(PIPE-1)*SRC_W-1:0], take_lower_sel};
+      pipe_upper_reg <= {pipe_upper_reg[(PIPE-1)*SRC_W-1:0], take_upper_sel};
     end
-    early_from_b_reg <= {early_from_b_reg[STAGES-2:0], early_b};
+    pipe_code_reg  <= {pipe_code_reg[(PIPE-1)*ERR_W-1:0], req_code};
+    pipe_shift_reg <= {pipe_shift_reg[(PIPE-1)*DB_LOG-1:0], lk_shift};
+    pipe_frac_reg  <= {pipe_frac_reg[(PIPE-1)*FRAC_W-1:0], lk_frac};
   end
 
-  // RESPONSE PIPELINE
-  reg [STAGES-1:0] pipe_valid_reg;
-  reg [STAGES-1:0] pipe_err_reg;
-  reg [STAGES*ERR_W-1:0] pipe_code_reg;
-  reg [STAGES*DB_LOG-1:0] pipe_shift_reg;
-  reg [STAGES*SRC_W-1:0] pipe_lower_reg;
-  reg [STAGES*SRC_W-1:0] pipe_upper_reg;
-  reg [STAGES*FRAC_W-1:0] pipe_frac_reg;
+  // LATE GROUP CAPTURE
+  // Words granted in the first bank cycle arrive a cycle before the shift
+  // stage and wait here, so every window leaves at the latency of a pair.
+  wire [SRC_W-1:0] capture_lower = pipe_lower_reg[(PIPE-2)*SRC_W+:SRC_W];
+  wire [SRC_W-1:0] capture_upper = pipe_upper_reg[(PIPE-2)*SRC_W+:SRC_W];
+  wire [DLEN-1:0] data_a = xl_rd_data[REQ_A*DLEN+:DLEN];
+  wire [DLEN-1:0] data_b = xl_rd_data[REQ_B*DLEN+:DLEN];
+
+  reg [DLEN-1:0] late_a_reg;
+  reg [DLEN-1:0] late_b_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      pipe_valid_reg <= {STAGES{1'b0}};
-      pipe_err_reg   <= {STAGES{1'b0}};
-    end else begin
-      pipe_valid_reg <= {pipe_valid_reg[STAGES-2:0], s_xl_ready};
-      pipe_err_reg   <= {pipe_err_reg[STAGES-2:0], req_err};
+    if (capture_lower[SRC_A] || capture_upper[SRC_A]) begin
+      late_a_reg <= data_a;
     end
-    pipe_code_reg  <= {pipe_code_reg[(STAGES-1)*ERR_W-1:0], req_code};
-    pipe_shift_reg <= {pipe_shift_reg[(STAGES-1)*DB_LOG-1:0], take_shift};
-    pipe_lower_reg <= {pipe_lower_reg[(STAGES-1)*SRC_W-1:0], take_lower_sel};
-    pipe_upper_reg <= {pipe_upper_reg[(STAGES-1)*SRC_W-1:0], take_upper_sel};
-    pipe_frac_reg  <= {pipe_frac_reg[(STAGES-1)*FRAC_W-1:0], take_frac};
+    if (capture_lower[SRC_B] || capture_upper[SRC_B]) begin
+      late_b_reg <= data_b;
+    end
   end
 
   // SHIFT STAGE
-  wire shift_valid = pipe_valid_reg[STAGES-1];
-  wire shift_err = pipe_err_reg[STAGES-1];
-  wire [ERR_W-1:0] shift_code = pipe_code_reg[(STAGES-1)*ERR_W+:ERR_W];
-  wire [DB_LOG-1:0] shift_amount = pipe_shift_reg[(STAGES-1)*DB_LOG+:DB_LOG];
-  wire [SRC_W-1:0] lower_sel = pipe_lower_reg[(STAGES-1)*SRC_W+:SRC_W];
-  wire [SRC_W-1:0] upper_sel = pipe_upper_reg[(STAGES-1)*SRC_W+:SRC_W];
-  wire [FRAC_W-1:0] shift_frac = pipe_frac_reg[(STAGES-1)*FRAC_W+:FRAC_W];
+  wire shift_valid = pipe_valid_reg[PIPE-1];
+  wire shift_err = pipe_err_reg[PIPE-1];
+  wire [ERR_W-1:0] shift_code = pipe_code_reg[(PIPE-1)*ERR_W+:ERR_W];
+  wire [DB_LOG-1:0] shift_amount = pipe_shift_reg[(PIPE-1)*DB_LOG+:DB_LOG];
+  wire [SRC_W-1:0] lower_sel = pipe_lower_reg[(PIPE-1)*SRC_W+:SRC_W];
+  wire [SRC_W-1:0] upper_sel = pipe_upper_reg[(PIPE-1)*SRC_W+:SRC_W];
+  wire [FRAC_W-1:0] shift_frac = pipe_frac_reg[(PIPE-1)*FRAC_W+:FRAC_W];
 
   reg [DLEN-1:0] held_data_reg;  // words of group H
-
-  wire [DLEN-1:0] data_a = xl_rd_data[REQ_A*DLEN+:DLEN];
-  wire [DLEN-1:0] data_b = xl_rd_data[REQ_B*DLEN+:DLEN];
 
   function [DLEN-1:0] pick_group;
     input [SRC_W-1:0] sel;
     input [DLEN-1:0] held;
-    input [DLEN-1:0] from_a;
-    input [DLEN-1:0] from_b;
-    input [DLEN-1:0] early;
+    input [DLEN-1:0] late_a;
+    input [DLEN-1:0] late_b;
+    input [DLEN-1:0] now_b;
     begin
-      pick_group = ({DLEN{sel[SRC_HELD]}} & held) | ({DLEN{sel[SRC_A]}} & from_a) |
-          ({DLEN{sel[SRC_B]}} & from_b) | ({DLEN{sel[SRC_EARLY]}} & early);
+      pick_group = ({DLEN{sel[SRC_HELD]}} & held) | ({DLEN{sel[SRC_A]}} & late_a) |
+          ({DLEN{sel[SRC_B]}} & late_b) | ({DLEN{sel[SRC_B_NOW]}} & now_b);
     end
   endfunction
 
   // A fractional register group can end inside group 0, which is then the
   // lower group of every window. Its bytes past the end are cleared here
-  // rather than at the decode, to keep the index-to-ready path short.
-  wire [DLEN-1:0] lower_picked = pick_group(
-      lower_sel, held_data_reg, data_a, data_b, early_data_reg
-  );
+  // rather than at the decode.
+  wire [DLEN-1:0] lower_picked = pick_group(lower_sel, held_data_reg, late_a_reg, late_b_reg, data_b);
   wire [DLEN-1:0] lower_data = lower_picked & group_bit_mask(shift_frac);
-  wire [DLEN-1:0] upper_data = pick_group(upper_sel, held_data_reg, data_a, data_b, early_data_reg);
+  wire [DLEN-1:0] upper_data = pick_group(upper_sel, held_data_reg, late_a_reg, late_b_reg, data_b);
   wire upper_used = |upper_sel;
 
   // Bytes past the upper group shift in as zero, which also covers the end
@@ -759,9 +702,6 @@ module dvr_xlane #(
   always @(posedge clk) begin
     if (shift_valid && !shift_err) begin
       held_data_reg <= upper_used ? upper_data : lower_data;
-    end
-    if (early_valid_reg[STAGES-1]) begin
-      early_data_reg <= early_from_b_reg[STAGES-1] ? data_b : data_a;
     end
   end
 

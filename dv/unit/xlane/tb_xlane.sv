@@ -65,11 +65,11 @@ module tb #(
   logic lk_xlane;
   logic lk_released;
   logic lk_drop;
+  logic lk_written;
   logic [REG_W-1:0] lk_base;
   logic [2:0] lk_eew;
   logic [1:0] lk_emul;
   logic [1:0] lk_frac;
-  logic [TAG_W-1:0] lk_age;
   logic [TAG_W-1:0] raw_tag;
   logic [XL_REQS*WORD_W-1:0] raw_word;
   logic [XL_REQS-1:0] raw_ok;
@@ -77,11 +77,11 @@ module tb #(
   logic [TAG_W-1:0] rel_tag;
   logic [OPND_W-1:0] rel_opnd;
   logic kill_valid = 1'b0;
+  logic [NR-1:0] rd_req;
+  logic [NR-1:0] rd_grant;
   logic [XL_REQS-1:0] xl_req;
   logic [XL_REQS*BANK_W-1:0] xl_bank;
   logic [XL_REQS*ROW_W-1:0] xl_row;
-  logic [TAG_W-1:0] xl_age;
-  logic [XL_REQS-1:0] xl_grant;
   logic [XL_REQS*DLEN-1:0] xl_rd_data = '0;
 
   dvr_xlane #(
@@ -110,11 +110,11 @@ module tb #(
       .lk_xlane(lk_xlane),
       .lk_released(lk_released),
       .lk_drop(lk_drop),
+      .lk_written(lk_written),
       .lk_base(lk_base),
       .lk_eew(lk_eew),
       .lk_emul(lk_emul),
       .lk_frac(lk_frac),
-      .lk_age(lk_age),
       .raw_tag(raw_tag),
       .raw_word(raw_word),
       .raw_ok(raw_ok),
@@ -122,11 +122,11 @@ module tb #(
       .rel_tag(rel_tag),
       .rel_opnd(rel_opnd),
       .kill_valid(kill_valid),
+      .rd_req(rd_req),
+      .rd_grant(rd_grant),
       .xl_req(xl_req),
       .xl_bank(xl_bank),
       .xl_row(xl_row),
-      .xl_age(xl_age),
-      .xl_grant(xl_grant),
       .xl_rd_data(xl_rd_data)
   );
 
@@ -236,9 +236,18 @@ module tb #(
     lk_eew = 3'(op_eew[s_xl_tag][s_xl_opnd]);
     lk_emul = 2'(op_emul[s_xl_tag][s_xl_opnd]);
     lk_frac = 2'(op_frac[s_xl_tag][s_xl_opnd]);
-    lk_age = TAG_W'(s_xl_tag - head_tag);
     lk_drop = kill_now && kill_set[s_xl_tag];
+    lk_written = operand_written(int'(s_xl_tag), int'(s_xl_opnd));
   end
+
+  // Every group of the operand's register group clear of RAW
+  function automatic bit operand_written(int tag, int opnd);
+    int first = op_base[tag][opnd] * WPR;
+    for (int w = first; w < first + group_count(op_emul[tag][opnd], op_frac[tag][opnd]); w++) begin
+      if (w < NWORD && pending[w]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // RAW: the scoreboard answers for the queried words from its own state.
   always_comb begin
@@ -263,15 +272,14 @@ module tb #(
   endfunction
 
   // LANE ARBITER MODEL
-  // NR read ports with random traffic, then cross-lane requesters A and B,
-  // ranked as dvr_rdarb ranks its requesters.
+  // NR read ports with random traffic, ranked as dvr_rdarb ranks them. The
+  // cross-lane requests win their banks outright.
   bit port_valid[NR];
   int port_bank[NR];
   int port_age[NR];
   int req_wait[NREQ];
   bit req_valid[NREQ];
   int req_bank[NREQ];
-  int req_age[NREQ];
   bit req_win[NREQ];
 
   function automatic bit beats(int q, int p);
@@ -279,7 +287,7 @@ module tb #(
     bit urgent_p = req_wait[p] >= NR;
     if (urgent_q != urgent_p) return urgent_q;
     if (urgent_q && req_wait[q] != req_wait[p]) return req_wait[q] > req_wait[p];
-    if (req_age[q] != req_age[p]) return req_age[q] < req_age[p];
+    if (port_age[q] != port_age[p]) return port_age[q] < port_age[p];
     return q < p;
   endfunction
 
@@ -287,22 +295,24 @@ module tb #(
     for (int p = 0; p < NR; p++) begin
       req_valid[p] = port_valid[p];
       req_bank[p]  = port_bank[p];
-      req_age[p]   = port_age[p];
     end
     for (int k = 0; k < XL_REQS; k++) begin
       req_valid[NR+k] = xl_req[k];
       req_bank[NR+k]  = int'(xl_bank[k*BANK_W+:BANK_W]);
-      req_age[NR+k]   = int'(xl_age);
     end
     for (int p = 0; p < NREQ; p++) begin
       req_win[p] = req_valid[p];
       for (int q = 0; q < NREQ; q++) begin
-        if (q != p && req_valid[q] && req_bank[q] == req_bank[p] && beats(q, p)) begin
+        if (p < NR && q != p && req_valid[q] && req_bank[q] == req_bank[p] &&
+            (q >= NR || beats(q, p))) begin
           req_win[p] = 1'b0;
         end
       end
     end
-    for (int k = 0; k < XL_REQS; k++) xl_grant[k] = req_win[NR+k];
+    for (int p = 0; p < NR; p++) begin
+      rd_req[p]   = port_valid[p];
+      rd_grant[p] = req_win[p];
+    end
   end
 
   // Lane return pipeline: grant, bank read, data on xl_rd_data
@@ -318,18 +328,26 @@ module tb #(
   int cur_index;
   bit cur_last;
   int cur_first;
-  bit cur_quiet;
-  int cur_pred;  // cycles to the ready in a quiet phase, 0 when not predicted
-  bit cur_far_same;
   bit cur_after_last;  // same operand as the last request taken a cycle ago
   int pick_tag = -1;
   int pick_opnd = -1;
 
-  // Model of the unit's stream, for the cycle counts
+  // Model of the unit's stream, for the ready
   bit ctx_valid = 1'b0;
   int ctx_tag;
   int ctx_opnd;
   int ctx_held;
+
+  // Windows taken one and two cycles ago, whose groups the bank requests read
+  typedef struct {
+    bit valid;
+    bit pair;
+    int tag;
+    int opnd;
+    int index;
+  } window_t;
+  window_t stage1 = '{default: 0};
+  window_t stage2 = '{default: 0};
 
   // EXPECTED RESPONSES
   typedef struct {
@@ -340,15 +358,18 @@ module tb #(
     int tag;
     int opnd;
     int index;
+    bit dropped;  // tag killed after the handshake, so the requester drops the data
   } resp_t;
   resp_t resp_q[$];
   int rel_due = -1;
+  bit rel_seen = 1'b0;  // release of the last cycle
+  int rel_seen_tag;
+  int rel_seen_opnd;
   int rel_exp_tag;
   int rel_exp_opnd;
 
   // PHASES
   bit quiet_phase;
-  bit quiet_ok;
   int port_density;
 
   // COVERAGE
@@ -364,7 +385,10 @@ module tb #(
   int n_kill = 0;
   int n_kill_mid = 0;
   int n_rel = 0;
-  int n_quiet_checked = 0;
+  int n_ready_checked = 0;
+  int n_ready_stop = 0;
+  int n_ready_busy = 0;
+  int n_full_rate = 0;
   int n_kind[NKINDS];
   int n_urgent = 0;
   int n_pending_made = 0;
@@ -424,7 +448,7 @@ module tb #(
     int group = first / DBYTES;
     bit upper = (first % DBYTES != 0) && group + 1 < total;
     int lower_word = op_base[tag][opnd] * WPR + group;
-    return cur_valid && (word == lower_word || (upper && word == lower_word + 1));
+    return word == lower_word || (upper && word == lower_word + 1);
   endfunction
 
   function automatic logic [ERR_W-1:0] expected_code(int tag, int opnd, int index);
@@ -506,28 +530,50 @@ module tb #(
     op_made[tag][opnd] = 1'b1;
   endfunction
 
-  // PREDICTION
-  // Cycles a quiet unit needs for the request: one for a near window, two
-  // for a far one, three when its two groups share a bank.
-  function automatic int predict(int tag, int opnd, int index, output bit same_bank);
+  // READY RULE
+  // The stage takes a request at once unless the cycle follows a window of
+  // two groups in one bank, the window waits for RAW (its new group when
+  // near, the whole register group when far), or a read-port request would
+  // be urgent by the window's last grant: none for a refused request or a
+  // window of held groups, one cycle after the handshake for a near window
+  // with a new group, two for a far one. stop is set when only the last
+  // holds it.
+  function automatic bit ready_rule(int tag, int opnd, int index, bit busy, output bit stop);
     int eew = op_eew[tag][opnd];
     int total = group_count(op_emul[tag][opnd], op_frac[tag][opnd]);
     int first = byte_of(eew, index);
     int group = first / DBYTES;
     bit upper = (first % DBYTES != 0) && group + 1 < total;
     int word = op_base[tag][opnd] * WPR + group;
-    same_bank = 1'b0;
-    if (expected_code(tag, opnd, index) != ERR_NONE) return 1;
-    if (ctx_valid && ctx_tag == tag && ctx_opnd == opnd) begin
-      if (group == ctx_held || group == ctx_held - 1) return 1;
-      if (group == ctx_held + 1 && !upper) return 1;
+    int reach;
+    int new_word;
+    bit clear;
+    bit urgent_by;
+    stop = 1'b0;
+    if (busy) return 1'b0;
+    new_word = -1;
+    if (expected_code(tag, opnd, index) != ERR_NONE) begin
+      reach = 0;
+      clear = 1'b1;
+    end else if (ctx_valid && ctx_tag == tag && ctx_opnd == opnd &&
+                 (group == ctx_held || group == ctx_held - 1 ||
+                  (group == ctx_held + 1 && !upper))) begin
+      if (group == ctx_held && upper) new_word = word + 1;
+      else if (group != ctx_held) new_word = word;
+      reach = (new_word >= 0) ? 1 : 0;
+      clear = new_word < 0 || !pending[new_word];
+    end else begin
+      reach = 2;
+      clear = operand_written(tag, opnd);
     end
-    same_bank = upper && map_bank(word) == map_bank(word + 1);
-    return same_bank ? 3 : 2;
+    urgent_by = 1'b0;
+    for (int p = 0; p < NR; p++) if (req_wait[p] >= NR - reach) urgent_by = 1'b1;
+    stop = clear && urgent_by;
+    return clear && !urgent_by;
   endfunction
 
   // Stream model update at a take, as the unit moves its held group
-  function automatic void track_take(int tag, int opnd, int index, bit last);
+  function automatic bit track_take(int tag, int opnd, int index, bit last);
     int eew = op_eew[tag][opnd];
     int total = group_count(op_emul[tag][opnd], op_frac[tag][opnd]);
     int first = byte_of(eew, index);
@@ -558,6 +604,11 @@ module tb #(
     ctx_tag   = tag;
     ctx_opnd  = opnd;
     ctx_held  = upper ? group + 1 : group;
+    return !near && upper && map_bank(
+        op_base[tag][opnd] * WPR + group
+    ) == map_bank(
+        op_base[tag][opnd] * WPR + group + 1
+    );
   endfunction
 
   // ERROR REQUESTS
@@ -708,8 +759,11 @@ module tb #(
     kill_set = '0;
     cur_valid = 1'b0;
     ctx_valid = 1'b0;
+    stage1 = '{default: 0};
+    stage2 = '{default: 0};
     resp_q.delete();
     rel_due = -1;
+    rel_seen = 1'b0;
   endfunction
 
   // CYCLE
@@ -747,6 +801,9 @@ module tb #(
     int index;
     logic [ERR_W-1:0] code;
     resp_t r;
+    bit exp_ready;
+    bit exp_stop;
+    window_t taken_window;
 
     now = cycle;
     sampled_rst = rst_n;
@@ -754,6 +811,7 @@ module tb #(
     // SAMPLE
     take = 1'b0;
     take_err = 1'b0;
+    taken_window = '{default: 0};
     last_taken = 1'b0;
     dropped = 1'b0;
     if (!sampled_rst) begin
@@ -774,7 +832,7 @@ module tb #(
                r.code
                ));
         end
-        if (m_xl_data != r.data) begin
+        if (m_xl_data != r.data && !r.dropped) begin
           for (int k = 0; k < DBYTES; k++) begin
             if (m_xl_data[k*8+:8] != r.data[k*8+:8]) begin
               fail($sformatf(
@@ -813,6 +871,26 @@ module tb #(
 
       // request
       if (s_xl_valid && lk_drop) dropped = 1'b1;
+      if (s_xl_valid && !dropped) begin
+        exp_ready = ready_rule(cur_tag, cur_opnd, cur_index, stage1.valid && stage1.pair,
+                               exp_stop);
+        n_ready_checked++;
+        if (exp_stop) n_ready_stop++;
+        if (stage1.valid && stage1.pair) n_ready_busy++;
+        if (s_xl_ready != exp_ready) begin
+          fail($sformatf(
+               "ready %0b, expected %0b for tag %0d operand %0d index %0d offered from cycle %0d",
+               s_xl_ready,
+               exp_ready,
+               cur_tag,
+               cur_opnd,
+               cur_index,
+               cur_first
+               ));
+        end
+      end else if (s_xl_ready) begin
+        fail("ready for a dropped request");
+      end
       if (s_xl_valid && s_xl_ready) begin
         code = expected_code(cur_tag, cur_opnd, cur_index);
         take = 1'b1;
@@ -825,27 +903,21 @@ module tb #(
         r.tag   = cur_tag;
         r.opnd  = cur_opnd;
         r.index = cur_index;
+        r.dropped = 1'b0;
         resp_q.push_back(r);
         if (take_err) begin
           n_err[code]++;
           if (code == ERR_ORDER && cur_after_last) n_order_next++;
           if (code == ERR_RANGE && slot_busy[cur_tag] && op_frac[cur_tag][cur_opnd] != 0)
             n_frac_range++;
-          if (now != cur_first)
-            fail($sformatf("refused request (code %0d) not taken at once", code));
         end else begin
-          if (cur_quiet && cur_pred != 0 && now - cur_first + 1 != cur_pred) begin
-            fail($sformatf(
-                 "quiet request took %0d cycles, expected %0d (tag %0d operand %0d index %0d)",
-                 now - cur_first + 1,
-                 cur_pred,
-                 cur_tag,
-                 cur_opnd,
-                 cur_index
-                 ));
-          end
-          if (cur_quiet && cur_pred != 0) n_quiet_checked++;
-          track_take(cur_tag, cur_opnd, cur_index, cur_last);
+          if (stage1.valid && !stage1.pair && stage1.tag == cur_tag && stage1.opnd == cur_opnd)
+            n_full_rate++;
+          taken_window.valid = 1'b1;
+          taken_window.tag = cur_tag;
+          taken_window.opnd = cur_opnd;
+          taken_window.index = cur_index;
+          taken_window.pair = track_take(cur_tag, cur_opnd, cur_index, cur_last);
           if (op_frac[cur_tag][cur_opnd] != 0) begin
             window_end = byte_of(op_eew[cur_tag][cur_opnd], cur_index) + DBYTES;
             n_frac++;
@@ -855,7 +927,7 @@ module tb #(
             last_taken = 1'b1;
             last_tag = cur_tag;
             last_opnd = cur_opnd;
-            rel_due = now + 1;
+            rel_due = now + (taken_window.pair ? 2 : 1);
             rel_exp_tag = cur_tag;
             rel_exp_opnd = cur_opnd;
             op_done[cur_tag][cur_opnd] = 1'b1;
@@ -870,7 +942,6 @@ module tb #(
              now - cur_first
              ));
       end
-      if (cur_valid && !quiet_ok) cur_quiet = 1'b0;
 
       // grants and the wait bound
       for (int p = 0; p < NREQ; p++) begin
@@ -883,22 +954,29 @@ module tb #(
         if (granted[p] && req_wait[p] >= NR) n_urgent++;
         if (req_wait[p] > max_wait) max_wait = req_wait[p];
       end
+
+      // Bank requests come in the cycle after the handshake, and the second
+      // group of a same-bank pair a cycle later.
       for (int k = 0; k < XL_REQS; k++) begin
+        window_t source;
+        source = (k == 1 && stage2.valid && stage2.pair) ? stage2 : stage1;
         xl_valid_now[k] = granted[NR+k];
         xl_word_now[k]  = -1;
         if (granted[NR+k]) begin
           xl_word_now[k] = map_word(int'(xl_bank[k*BANK_W+:BANK_W]), int'(xl_row[k*ROW_W+:ROW_W]));
           if (xl_word_now[k] < 0) fail("cross-lane request names no word");
-          if (!window_needs(cur_tag, cur_opnd, cur_index, xl_word_now[k])) begin
+          if (!source.valid) fail($sformatf("requester %0d asks for a bank with no window taken", k));
+          else if (!window_needs(source.tag, source.opnd, source.index, xl_word_now[k])) begin
             fail($sformatf(
                  "requester %0d reads word %0d, which the window of tag %0d operand %0d index %0d does not need",
                  k,
                  xl_word_now[k],
-                 cur_tag,
-                 cur_opnd,
-                 cur_index
+                 source.tag,
+                 source.opnd,
+                 source.index
                  ));
           end
+          if (stage1.valid && stage1.pair && k == 1) fail("pair's second group asked for with its first");
         end
         bank_now[k] = ret1_valid[k] ? bank_word[ret1_word[k]] : 'x;
       end
@@ -950,10 +1028,15 @@ module tb #(
 
       // release seen by the scoreboard, then kill
       // The lookup shows the release from the cycle after the last request's
-      // ready, which is the cycle of rel_valid. Younger writers wait a cycle
-      // more, because the last window's banks are read in that cycle.
+      // handshake. rel_valid comes with the last grant, and the hold on
+      // younger writers ends a cycle later, when the scoreboard's flag
+      // clears, so their first write reaches the bank reads of the cycle
+      // after that.
       if (last_taken) op_order[last_tag][last_opnd] = 1'b1;
-      if (rel_now) op_rel[rel_tag_now][rel_opnd_now] = 1'b1;
+      if (rel_seen) op_rel[rel_seen_tag][rel_seen_opnd] = 1'b1;
+      rel_seen = rel_now;
+      rel_seen_tag = rel_tag_now;
+      rel_seen_opnd = rel_opnd_now;
       kill_valid <= kill_was;
       if (kill_was) begin
         for (int t = 0; t < NSLOT; t++) begin
@@ -963,6 +1046,7 @@ module tb #(
           end
         end
         next_tag = $countones(kill_set_was) == 0 ? next_tag : kill_tag_of(kill_set_was);
+        foreach (resp_q[i]) if (kill_set_was[resp_q[i].tag]) resp_q[i].dropped = 1'b1;
         if (n_busy == 0) head_tag = next_tag;
         if (dropped || (cur_valid && !take && kill_set_was[cur_tag])) cur_valid = 1'b0;
       end
@@ -971,6 +1055,8 @@ module tb #(
       kill_now = 1'b0;
       kill_set = '0;
       if (take) cur_valid = 1'b0;
+      stage2 = stage1;
+      stage1 = taken_window;
 
       // older writers close words, younger writers change unheld words
       for (int w = 0; w < NWORD; w++) begin
@@ -994,7 +1080,7 @@ module tb #(
         for (int o = 0; o < NOPND; o++) begin
           if (op_decl[head_tag][o] && op_xl[head_tag][o] && !op_rel[head_tag][o]) done = 1'b0;
         end
-        if (done && !(rel_due > now)) begin
+        if (done && !(rel_due >= now) && !rel_seen) begin
           slot_busy[head_tag] = 1'b0;
           n_busy--;
           head_tag = (head_tag + 1) % NSLOT;
@@ -1023,12 +1109,11 @@ module tb #(
         end
         if (ctx_valid && kill_set[ctx_tag]) n_kill_mid++;
         n_kill++;
-        if (u_dut.far_valid_reg) n_kill_far++;
+        if (stage1.valid && !(ctx_valid && ctx_tag == stage1.tag && ctx_opnd == stage1.opnd))
+          n_kill_far++;
         last_kill_cycle = cycle;
       end
 
-      quiet_ok = quiet_phase && n_pending == 0 && !kill_now && !kill_valid && !kill_was;
-      for (int p = 0; p < NR; p++) if (port_valid[p]) quiet_ok = 1'b0;
 
       // next request
       if (!cur_valid) begin
@@ -1075,8 +1160,6 @@ module tb #(
           cur_opnd  = opnd;
           cur_index = index;
           cur_first = cycle;
-          cur_quiet = quiet_ok;
-          cur_pred  = predict(tag, opnd, index, cur_far_same);
         end
       end
       s_xl_valid <= cur_valid;
@@ -1100,8 +1183,9 @@ module tb #(
     wait (cycle == RUN_CYCLES);
     $display("takes %0d: near %0d (held only %0d, down %0d), far %0d (same bank %0d)", n_take,
              n_near, n_held_only, n_down, n_far, n_same_bank);
-    $display("tail zero %0d, eew1 %0d, register boundary %0d, quiet checked %0d", n_tail_zero,
-             n_eew1, n_boundary, n_quiet_checked);
+    $display("tail zero %0d, eew1 %0d, register boundary %0d", n_tail_zero, n_eew1, n_boundary);
+    $display("ready checked %0d, held by a read port %0d, after a pair %0d, back-to-back windows %0d",
+             n_ready_checked, n_ready_stop, n_ready_busy, n_full_rate);
     $display("end of v15 %0d, start of v16 %0d, kills of a far window %0d", n_v15_end, n_v16_start,
              n_kill_far);
     $display(
@@ -1128,11 +1212,13 @@ module tb #(
     if (n_kill_mid == 0) fail("no kill in mid-stream");
     if (n_order_next == 0) fail("no request right after the last one");
     if (n_frac == 0 || n_frac_zero == 0 || n_frac_range == 0) fail("fractional EMUL not covered");
-    if (n_quiet_checked < 200) fail("too few cycle-count checks");
+    if (n_ready_stop < 100) fail("too few requests held by a read port");
+    if (n_full_rate < 500) fail("too few windows in consecutive cycles");
     if (n_urgent == 0) fail("no urgent grant");
     for (int k = 0; k < NKINDS; k++) if (n_kind[k] == 0) fail("stream kinds not all covered");
     // The map has same-bank neighbours only at some shapes (one lane, two banks here).
-    if (LANES == 1 && BANKS == 2 && n_same_bank == 0) fail("no window with two groups in one bank");
+    if (LANES == 1 && BANKS == 2 && (n_same_bank == 0 || n_ready_busy == 0))
+      fail("no window with two groups in one bank");
     $display("PASS tb_xlane");
     $finish;
   end

@@ -168,10 +168,10 @@ module dvr_rdarb #(
 
     for (p = 0; p < NREQ; p = p + 1) begin
       for (q = 0; q < NREQ; q = q + 1) begin
-        if (q == p || p >= NR) begin
+        if (q == p) begin
           req_beaten[p*NREQ+q] = 1'b0;
-        end else if (q >= NR) begin
-          req_beaten[p*NREQ+q] = req_valid[q] &&
+        end else if (q >= NR || p >= NR) begin
+          req_beaten[p*NREQ+q] = p < NR && req_valid[q] &&
               req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W];
         end else if (q < p) begin
           req_beaten[p*NREQ+q] = req_valid[q] &&

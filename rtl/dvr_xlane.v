@@ -58,7 +58,7 @@ module dvr_xlane #(
   localparam integer EMUL_W = 2;  // log2 of the registers in the group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
   localparam integer MAP_W = WORD_W + BANK_W + ROW_W;
-  localparam integer PIPE = XL_LATENCY - 1;  // handshake to shift stage
+  localparam integer STAGES = XL_LATENCY - 1;  // handshake to shift stage
   localparam integer WAIT_W = $clog2(NR + 1);
   localparam [WAIT_W-1:0] WAIT_URGENT = NR[WAIT_W-1:0];
 
@@ -614,36 +614,36 @@ module dvr_xlane #(
   end
 
   // RESPONSE PIPELINE
-  reg [PIPE-1:0] pipe_valid_reg;
-  reg [PIPE-1:0] pipe_err_reg;
-  reg [PIPE*ERR_W-1:0] pipe_code_reg;
-  reg [PIPE*DB_LOG-1:0] pipe_shift_reg;
-  reg [PIPE*SRC_W-1:0] pipe_lower_reg;
-  reg [PIPE*SRC_W-1:0] pipe_upper_reg;
-  reg [PIPE*FRAC_W-1:0] pipe_frac_reg;
+  reg [STAGES-1:0] pipe_valid_reg;
+  reg [STAGES-1:0] pipe_err_reg;
+  reg [STAGES*ERR_W-1:0] pipe_code_reg;
+  reg [STAGES*DB_LOG-1:0] pipe_shift_reg;
+  reg [STAGES*SRC_W-1:0] pipe_lower_reg;
+  reg [STAGES*SRC_W-1:0] pipe_upper_reg;
+  reg [STAGES*FRAC_W-1:0] pipe_frac_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pipe_valid_reg <= {PIPE{1'b0}};
-      pipe_err_reg   <= {PIPE{1'b0}};
-      pipe_lower_reg <= {PIPE * SRC_W{1'b0}};
-      pipe_upper_reg <= {PIPE * SRC_W{1'b0}};
+      pipe_valid_reg <= {STAGES{1'b0}};
+      pipe_err_reg   <= {STAGES{1'b0}};
+      pipe_lower_reg <= {STAGES * SRC_W{1'b0}};
+      pipe_upper_reg <= {STAGES * SRC_W{1'b0}};
     end else begin
-      pipe_valid_reg <= {pipe_valid_reg[PIPE-2:0], take};
-      pipe_err_reg   <= {pipe_err_reg[PIPE-2:0], take && req_err};
-      pipe_lower_reg <= {pipe_lower_reg[(PIPE-1)*SRC_W-1:0], take_lower_sel};
-      pipe_upper_reg <= {pipe_upper_reg[(PIPE-1)*SRC_W-1:0], take_upper_sel};
+      pipe_valid_reg <= {pipe_valid_reg[STAGES-2:0], take};
+      pipe_err_reg   <= {pipe_err_reg[STAGES-2:0], take && req_err};
+      pipe_lower_reg <= {pipe_lower_reg[(STAGES-1)*SRC_W-1:0], take_lower_sel};
+      pipe_upper_reg <= {pipe_upper_reg[(STAGES-1)*SRC_W-1:0], take_upper_sel};
     end
-    pipe_code_reg  <= {pipe_code_reg[(PIPE-1)*ERR_W-1:0], req_code};
-    pipe_shift_reg <= {pipe_shift_reg[(PIPE-1)*DB_LOG-1:0], lk_shift};
-    pipe_frac_reg  <= {pipe_frac_reg[(PIPE-1)*FRAC_W-1:0], lk_frac};
+    pipe_code_reg  <= {pipe_code_reg[(STAGES-1)*ERR_W-1:0], req_code};
+    pipe_shift_reg <= {pipe_shift_reg[(STAGES-1)*DB_LOG-1:0], lk_shift};
+    pipe_frac_reg  <= {pipe_frac_reg[(STAGES-1)*FRAC_W-1:0], lk_frac};
   end
 
   // LATE GROUP CAPTURE
   // Words granted in the first bank cycle arrive a cycle before the shift
   // stage and wait here, so every window leaves at the latency of a pair.
-  wire [SRC_W-1:0] capture_lower = pipe_lower_reg[(PIPE-2)*SRC_W+:SRC_W];
-  wire [SRC_W-1:0] capture_upper = pipe_upper_reg[(PIPE-2)*SRC_W+:SRC_W];
+  wire [SRC_W-1:0] capture_lower = pipe_lower_reg[(STAGES-2)*SRC_W+:SRC_W];
+  wire [SRC_W-1:0] capture_upper = pipe_upper_reg[(STAGES-2)*SRC_W+:SRC_W];
   wire [DLEN-1:0] data_a = xl_rd_data[REQ_A*DLEN+:DLEN];
   wire [DLEN-1:0] data_b = xl_rd_data[REQ_B*DLEN+:DLEN];
 
@@ -660,13 +660,13 @@ module dvr_xlane #(
   end
 
   // SHIFT STAGE
-  wire shift_valid = pipe_valid_reg[PIPE-1];
-  wire shift_err = pipe_err_reg[PIPE-1];
-  wire [ERR_W-1:0] shift_code = pipe_code_reg[(PIPE-1)*ERR_W+:ERR_W];
-  wire [DB_LOG-1:0] shift_amount = pipe_shift_reg[(PIPE-1)*DB_LOG+:DB_LOG];
-  wire [SRC_W-1:0] lower_sel = pipe_lower_reg[(PIPE-1)*SRC_W+:SRC_W];
-  wire [SRC_W-1:0] upper_sel = pipe_upper_reg[(PIPE-1)*SRC_W+:SRC_W];
-  wire [FRAC_W-1:0] shift_frac = pipe_frac_reg[(PIPE-1)*FRAC_W+:FRAC_W];
+  wire shift_valid = pipe_valid_reg[STAGES-1];
+  wire shift_err = pipe_err_reg[STAGES-1];
+  wire [ERR_W-1:0] shift_code = pipe_code_reg[(STAGES-1)*ERR_W+:ERR_W];
+  wire [DB_LOG-1:0] shift_amount = pipe_shift_reg[(STAGES-1)*DB_LOG+:DB_LOG];
+  wire [SRC_W-1:0] lower_sel = pipe_lower_reg[(STAGES-1)*SRC_W+:SRC_W];
+  wire [SRC_W-1:0] upper_sel = pipe_upper_reg[(STAGES-1)*SRC_W+:SRC_W];
+  wire [FRAC_W-1:0] shift_frac = pipe_frac_reg[(STAGES-1)*FRAC_W+:FRAC_W];
 
   reg [DLEN-1:0] held_data_reg;  // words of group H
 

@@ -9,7 +9,10 @@
     bit timed;
     bit gather;
     int allowed;  // bit n set: a ready n cycles into the offer is legal
-    int far_cycles;
+    bit two_one_bank;  // two groups in one bank
+    bit pair;  // a far window of two groups in one bank
+    bit pair_unsure;  // the same, unless the window is near
+    bit excused;  // a read port or a pair could hold it in a cycle it waited
     bit near;
     string after;  // the previous window, for messages
     int offered_at = -1;
@@ -43,8 +46,17 @@
 
   // CROSS-LANE USER
   // One request at a time, held until its ready. The reference model is
-  // asked at the ready, and the response must follow exactly four cycles
-  // later.
+  // asked at the ready, and the response must follow exactly six cycles
+  // after the handshake (Cross-lane port).
+  //
+  // A timed window must be taken in its first cycle, or in its second when
+  // it follows a far window of two groups in one bank. A read-port request
+  // that turns urgent before the window's banks are read can hold the
+  // window, so a window offered while a read port has been refused for
+  // NR - 2 cycles or more is not timed, and a refused request must be taken
+  // at once only while no read port has been refused for NR cycles. Refused
+  // is valid without ready, which covers every request the block counts as
+  // waiting.
   class xl_agent_c;
     core_c core;
     xl_req_c q[$];
@@ -52,6 +64,11 @@
     xl_req_c pend[$];
     xl_req_c taken[$];
     int hold_limit = 1000;
+    int latency = 6;
+    int nr;
+    int rd_wait[];  // cycles each read port has been refused, up to the last
+    int pair_at = -10;  // cycle of the last take of a same-bank pair
+    bit pair_sure;
     bit stop;
     bit d_valid;
     int d_tag;
@@ -149,29 +166,35 @@
     endfunction
 
     // READY TIMING
-    function void set_timing(xl_req_c r);
+    function void set_timing(xl_req_c r, int cycle);
       int first;
       int word;
       bit two;
       first = group_of(r);
       two = needs_two(r);
       word = reg_of(r.ins, r.opnd) * cfg_wpr + first;
-      r.far_cycles = (two && bank_of_word(word) == bank_of_word(word + 1)) ? 3 : 2;
+      r.two_one_bank = two && bank_of_word(word) == bank_of_word(word + 1);
       r.near = prev_ins == r.ins && prev_opnd == r.opnd &&
           (first == prev_group || first == prev_group - 1 || (first == prev_group + 1 && !two));
+      r.pair = r.two_one_bank && !r.near;
+      r.pair_unsure = r.two_one_bank && prev_unsure;
       if (prev_ins == r.ins && prev_opnd == r.opnd)
         r.after = $sformatf("group %0d with group %0d held", first, prev_group);
       else r.after = $sformatf("group %0d, first of the operand", first);
       r.allowed = 0;
-      r.allowed[r.far_cycles] = 1;
-      if (r.near) begin
-        r.allowed = 0;
+      if (pair_at == cycle) begin
+        r.allowed[2] = 1;
+        if (!pair_sure) r.allowed[1] = 1;
+      end else begin
         r.allowed[1] = 1;
-        if (prev_unsure) begin
-          r.allowed[2] = 1;
-          r.allowed[r.far_cycles] = 1;
-        end
       end
+    endfunction
+
+    function int rd_wait_max();
+      int longest;
+      longest = 0;
+      foreach (rd_wait[p]) if (rd_wait[p] > longest) longest = rd_wait[p];
+      return longest;
     endfunction
 
     function void respond(int cycle, bit valid, data_t data, bit err, int code);
@@ -180,7 +203,8 @@
       int first;
       data = data & data_mask();
       if (pend.size() == 0 || pend[0].due != cycle) begin
-        if (valid) fail("cross-lane port: response without a request 4 cycles before");
+        if (valid)
+          fail($sformatf("cross-lane port: response without a request %0d cycles before", latency));
         return;
       end
       r = pend.pop_front();
@@ -189,7 +213,8 @@
       if (r.ignore) return;
       if (!valid) begin
         fail($sformatf(
-             "cross-lane port: no response 4 cycles after the ready of %s taken at %0d",
+             "cross-lane port: no response %0d cycles after the handshake of %s at %0d",
+             latency,
              r.text(),
              r.ready_at
              ));
@@ -244,7 +269,7 @@
       int held;
       cur.ready_at = cycle;
       held = cycle - cur.offered_at + 1;
-      cur.due = cycle + 4;
+      cur.due = cycle + latency;
       cur.ignore = killed_now;
       pend.push_back(cur);
       taken.push_back(cur);
@@ -268,7 +293,7 @@
       if (cur.err != 0) begin
         st_refused++;
         prev_unsure = 1;
-        if (held != 1)
+        if (held != 1 && !cur.excused)
           fail($sformatf(
                "cross-lane port: refused request %s (code %0d) offered from cycle %0d taken at %0d",
                cur.text(),
@@ -282,7 +307,7 @@
           st_timed++;
           if (cur.near) st_near++;
           else st_far++;
-          if (!cur.near && cur.far_cycles == 3) st_double++;
+          if (cur.pair) st_double++;
           if (held > 31 || !cur.allowed[held])
             fail($sformatf(
                  "cross-lane timing: %s window %s (%s) took %0d cycles from the offer at %0d, expected %s",
@@ -295,6 +320,10 @@
                  ));
         end
         if (cur.ins != null) begin
+          if (cur.pair || cur.pair_unsure) begin
+            pair_at   = cycle;
+            pair_sure = cur.pair && !cur.pair_unsure;
+          end
           prev_ins = cur.ins;
           prev_opnd = cur.opnd;
           prev_group = group_of(cur) + needs_two(cur);
@@ -318,17 +347,23 @@
     endfunction
 
     function void sample (int cycle, bit ready, bit rsp_valid, data_t rsp_data, bit rsp_err,
-                          int rsp_code, bit kill_now, int kill_tag, bit kill_fault);
+                          int rsp_code, bit kill_now, int kill_tag, bit kill_fault,
+                          bit [15:0] rd_valid, bit [15:0] rd_ready);
       int held;
       bit killed;
+      bit may_wait;
       respond(cycle, rsp_valid, rsp_data, rsp_err, rsp_code);
+      may_wait = rd_wait_max() >= nr || pair_at == cycle - 1;
+      if (cur != null && d_valid && rd_wait_max() >= nr - 2) cur.timed = 0;
+      foreach (rd_wait[p]) rd_wait[p] = (rd_valid[p] && !rd_ready[p]) ? rd_wait[p] + 1 : 0;
       if (cur != null && d_valid) begin
         killed = is_killed(cur.ins, kill_now, kill_tag, kill_fault);
         if (ready) begin
           take(cycle, killed);
         end else begin
           held = cycle - cur.offered_at + 1;
-          if (cur.intent > 0 && held == 1)
+          if (may_wait) cur.excused = 1;
+          if (cur.intent > 0 && held == 1 && !may_wait)
             fail($sformatf(
                  "cross-lane port: request %s, refused by code %0d, not taken at once",
                  cur.text(),
@@ -376,7 +411,7 @@
         cur = q.pop_front();
         cur.offered_at = cycle + 1;
         if (cur.ins != null) begin
-          set_timing(cur);
+          set_timing(cur, cycle);
         end else begin
           cur.allowed = 0;
           cur.allowed[1] = 1;
@@ -397,6 +432,8 @@
       cur = null;
       d_valid = 0;
       prev_ins = null;
+      foreach (rd_wait[p]) rd_wait[p] = 0;
+      pair_at = -10;
     endfunction
 
     function bit idle();
@@ -415,6 +452,8 @@
     if (env != null && xl == null) begin
       xl = new;
       xl.core = env.core;
+      xl.nr = NR;
+      xl.rd_wait = new[NR];
     end
     if (xl != null) begin
       if (!rst_n) begin
@@ -423,7 +462,8 @@
         wide = '0;
         wide[DLEN-1:0] = m_xl_data;
         xl.sample(now + 1, s_xl_ready, m_xl_valid, wide, m_xl_err, int'(m_xl_err_code),
-                  s_kill_valid && s_kill_ready, int'(s_kill_tag), s_kill_fault);
+                  s_kill_valid && s_kill_ready, int'(s_kill_tag), s_kill_fault, 16'(s_rd_valid),
+                  16'(s_rd_ready));
         xl.drive(now + 1);
       end
       if (xl.stop) begin

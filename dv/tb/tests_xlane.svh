@@ -347,11 +347,11 @@
   endtask
 
   // DESIGN REVIEW R2
-  // A far window decodes for a cycle and is then granted, a cycle later
-  // again when its two groups share a bank. The next window one group up is
-  // near and is taken in its first cycle. Pairs are visited from the top
-  // down, so the first window of every pair is two or more groups away from
-  // the last one.
+  // Every window is taken in its first cycle, except one offered right
+  // after a far window whose two groups share a bank, which is taken in its
+  // second. Pairs are visited from the top down, so the first window of
+  // every pair is two or more groups away from the last one and far, and
+  // the next one, one group up, is near.
   task automatic test_r2_xlane_bank();
     instr_c ins;
     instr_c writer;
@@ -387,17 +387,17 @@
         pairs += same;
         xl.push(ins, 1, g * DBYTES + 1, 0, 1);
         reqs.push_back(xl.q[$]);
-        expect_held.push_back(same ? 3 : 2);
+        expect_held.push_back(1);
         xl.push(ins, 1, (g + 1) * DBYTES + 1, 0, 1);
         reqs.push_back(xl.q[$]);
-        expect_held.push_back(1);
+        expect_held.push_back(same ? 2 : 1);
       end
       xl.push(ins, 1, 0, 1, 1);
       xl_wait(phase);
       doubles = 0;
       foreach (reqs[k]) begin
         held = xl_held(reqs[k]);
-        if (held == 3) doubles++;
+        if (held == 2) doubles++;
         if (held != expect_held[k])
           fail($sformatf(
                "R2: window at index %0d of v%0d took %0d cycles, expected %0d",
@@ -408,7 +408,7 @@
                ));
       end
       $display(
-          "CHECK r2_xlane_bank %s: v%0d to v%0d, %0d register edges and same-bank pairs visited, %0d same-bank pairs, %0d windows took three cycles",
+          "CHECK r2_xlane_bank %s: v%0d to v%0d, %0d register edges and same-bank pairs visited, %0d same-bank pairs, %0d windows waited behind one",
           cfg_name, base, base + 7, reqs.size() / 2, pairs, doubles);
       if (BANKS == 2 && pairs == 0) fail("R2: no same-bank pair found at two banks");
       xl_finish(ins);
@@ -418,7 +418,8 @@
     // The last window of v8 to v15 reads past the register group, where v16
     // group 0 would be. An older writer keeps v16 open, which must not hold
     // the window, and the bytes past v15 read as zero. The window is the
-    // first of its stream and has one group, so it takes two cycles.
+    // first of its stream, so only v8 to v15 being written lets it go in
+    // its first cycle.
     writer = xl_writer(16, 0, 0);
     xl_issue(writer);
     ins = new_instr(K_READ, 0, 3, vlmax_of(0, 3));
@@ -433,7 +434,7 @@
     xl.push(ins, 1, ngrp * DBYTES - 1, 1, 1);
     xl_wait(phase);
     held = xl_held(r);
-    if (held != 2) fail($sformatf("R2: last window of v15 took %0d cycles with v16 open", held));
+    if (held != 1) fail($sformatf("R2: last window of v15 took %0d cycles with v16 open", held));
     begin
       data_t none[int];
       xl_write_dest(writer, none, "v16 writer");

@@ -59,8 +59,8 @@ dvr_wrbuf   1 per lane                bank write queues, load transfer buffer,
                                       bank write, bypass overlay
 dvr_undo    1 per lane                undo log: saves, reservations, rollback
                                       marking, restore drain
-dvr_xlane   1                         cross-lane port: window decode, held
-                                      upper group, grants, byte funnel
+dvr_xlane   1                         cross-lane port: request stage, window
+                                      decode, held upper group, byte funnel
 dvr_bank    BANKS per lane            1R1W bank with byte enables
 dvr_ram     1 per bank                RAM wrapper, flops or a register-file macro
 ==========  ========================  =============================================
@@ -570,8 +570,8 @@ xl_req                in    2                from dvr_xlane, requesters NR and
                                              NR + 1
 xl_bank               in    2 x BANK_W
 xl_row                in    2 x ROW_W
-xl_age                in    3                one age rank for both
-xl_grant              out   2                grants, stage 1
+xl_age                in    3                not used, the requests win outright
+xl_grant              out   2                always xl_req, stage 1
 xl_rd_data            out   2 x 64           merged word, t + 3, no valid
 save_req              in    BANKS            save of the bank's queue head, from
                                              dvr_wrbuf
@@ -590,15 +590,16 @@ resp_err              out   NR
 resp_err_code         out   NR x 4
 ====================  ====  ===============  ====================================
 
-The two cross-lane requesters are numbered NR and NR + 1 and go through
-the same keys, wait counters, bank read and overlay as the ports. Their
-merged words come from the response register in t + 3, and ``dvr_xlane``
-tracks which of them is valid.
+The two cross-lane requesters are numbered NR and NR + 1. They win their
+banks outright, because they come from the cross-lane request stage, which
+cannot wait, and they never name one bank in one cycle. They go through the
+same bank read and overlay as the ports, their merged words come from the
+response register in t + 3, and ``dvr_xlane`` tracks which of them is
+valid.
 
 The save of bank b is one more requester of bank b. It ranks as a port
 request that has never waited and comes after every port, so it loses every
-tie and never beats an urgent request. A save never wins over a cross-lane
-request. A bank won by a save is read in stage 2 at ``save_row`` and steers
+tie and never beats an urgent request. A bank won by a save is read in stage 2 at ``save_row`` and steers
 no port, and the old word is on ``bank_rd_data`` in stage 3, where the undo
 log takes it. ``save_win`` depends on the read requests of the same cycle,
 like ``rd_grant``.
@@ -608,16 +609,15 @@ The wait bounds are as follows.
 - Ports alone: a port request waits at most 2 x NR - 2 cycles.
 - With saves: a save can take the bank only while a request is not yet
   urgent, which adds one cycle, so 2 x NR - 1.
-- With cross-lane requests: A and B never name one bank in one cycle, so a
-  bank has at most NR + 1 requesters that can turn urgent. A save could
-  then add one more cycle and reach 2 x NR, so a save loses to every
-  cross-lane request. While a cross-lane request that could pass a port
-  later waits on the bank, no save takes a cycle from that port. Every
-  request, port or cross-lane, is then granted by a wait of 2 x NR - 1.
+- With cross-lane requests: the stage stops while a port request would be
+  urgent by the stage's last grant (see ``dvr_xlane``), so its grants, like
+  the saves, fall in the first NR cycles of a wait, and every port request
+  is still granted by a wait of 2 x NR - 1.
 
-The bound checker asserts this last figure for all NR + 2 requesters
-(``a_wait_bound``), together with the priority order, and checks that A and
-B name different banks (``a_xl_distinct_banks``).
+The bound checker asserts this last figure for every requester
+(``a_wait_bound``), together with the priority order, and checks that every
+cross-lane request is granted (``a_xl_granted``) and that A and B name
+different banks (``a_xl_distinct_banks``).
 
 dvr_wrbuf
 ~~~~~~~~~
@@ -885,16 +885,32 @@ reads its word of each new group through its own read arbiter, and
 place in a stage of its own. One unit serves the block, next to the
 scoreboard.
 
+Request stage
+^^^^^^^^^^^^^
+
+A request is taken into a one-entry stage at the handshake. In that cycle
+the unit decodes it from the index and the operand lookup: the byte offset,
+G, whether G + 1 is needed, and the word, bank and row of each new group.
+The stage asks for those banks in the next cycle, and the lanes grant them
+ahead of every read port and save, so the stage never waits and the
+response keeps a fixed latency. ``xl_req``, ``xl_bank`` and ``xl_row`` are
+stage flops.
+
+The bank of group g of register r is (offset(r) + g) mod BANKS, where
+offset(r) is the bank of the register's group 0. The offsets are constants
+of the map, one per register, so the decode adds a few bits to a table
+entry instead of forming the skew.
+
 Near windows
 ^^^^^^^^^^^^
 
 The unit keeps one stream: the tag and operand of the last window it took,
-the operand's base register, EEW and EMUL, and the upper group H of that
-window (its only group when it had one). The words of H stay in a register
-at the shift stage. The word, bank and row of H - 1 and H + 1 are kept in
-flops. A request of the same tag and operand whose group G is H - 1, H or
-H + 1 (a near window) then needs at most one new group, always H - 1 or
-H + 1:
+the operand's base register, EEW and group count, and the upper group H of
+that window (its only group when it had one). The words of H stay in a
+register at the shift stage. The word, bank and row of H - 1 and H + 1 are
+kept in flops. A request of the same tag and operand whose group G is
+H - 1, H or H + 1 (a near window) then needs at most one new group, always
+H - 1 or H + 1:
 
 =======  ===========  ==========  =========  ======
 G        upper group  new group   requester  next H
@@ -906,105 +922,95 @@ H - 1    needed (H)   H - 1       B          H
 H + 1    not needed   H + 1       A          H + 1
 =======  ===========  ==========  =========  ======
 
-A near window is decided in the cycle it is presented, so a stream whose
-windows move up by one group or less runs at one window per cycle. When the
-window is taken we select the candidate maps for the next H from the maps of
-H - 2, H and H + 2, which three ``dvr_map`` instances compute from flops.
+The stream's EEW is fixed, so the near compare is an equality of the index
+bits that form G with H - 1, H and H + 1, which are kept in flops already
+shifted into index position. When a near window is taken, the candidate
+maps for the next H come from the maps of H - 2, H and H + 2, formed from
+flops. Every other request (the first of a stream, a gather element, a jump
+or another operand) is a far window. Taking it moves the stream to its tag
+and operand, with its upper group as H and the maps of G - 1 to G + 2 as the
+candidates.
 
-Far windows
-^^^^^^^^^^^
+Ready
+^^^^^
 
-Every other request (the first of a stream, a gather, a jump or another
-operand) is a far window. In its first cycle the unit only latches the
-request, its group J, the byte shift and the maps of J - 1 to J + 2 from four
-``dvr_map`` instances, and the ready stays low. From the next cycle the same
-request asks for J on requester A and, when needed, J + 1 on requester B.
-Both are granted together when they are in different banks. When the map
-puts J and J + 1 in one bank (design review finding R2), B asks only after A
-has been granted, so the two take consecutive grants and the ready comes
-with the second. A group granted before the ready is kept in an early
-register until the shift stage. When a far window is taken, its upper group
-becomes H and the stream moves to its tag and operand.
+``s_xl_ready`` is high when the stage is free, the request's groups are
+clear of RAW and no read-port request of the lane is about to turn urgent:
 
-A far window thus takes two cycles at the earliest, and three when its two
-groups share a bank. The specification (Cross-lane reads) gives two cycles
-for a window that needs two new groups in one bank, so this is one cycle
-more. The extra cycle is the decode, which the port timing below does not
-allow in the ready path.
+- A near window needs its new group's readiness, ``raw_ok`` of the
+  candidate, which the scoreboard answers from flops for the candidate words
+  (also flops). A window of held groups needs nothing.
+- A far window needs ``lk_written``, a flag per cross-lane operand that the
+  scoreboard computes a cycle ahead: every group of the register group is
+  clear of RAW.
+- A refused request needs nothing.
 
-The map gives such same-bank neighbours only at some shapes. At one lane and
-two banks (lane1) they are the boundaries after v0, v2, v3, v4, v6, v8, v10,
-v11, v12, v14, v15, v16, v18, v19, v20, v22, v24, v26, v27, v28 and v30, so
-every even-to-odd one and five odd-to-even ones. At wide it is the boundary
-after v15. Large, small and elen32 have none. A register group never spans
-v15 and v16, since both are aligned to every EMUL, so a window never needs
-that pair.
+No older writer can reopen a group, so a group clear at the handshake is
+still clear when its bank is read, and the stage's requests go to the
+lanes without a RAW check. The ready thus depends on the request only
+through the lookup, the error compares and the near compare.
 
-Timing
-^^^^^^
+The stage is busy in the cycle after a far window whose two groups lie in
+one bank (design review finding R2). Such a window asks for G in the first
+cycle and for G + 1 in the second, so its last grant comes two cycles after
+the handshake. The map gives same-bank neighbours only at some shapes. At
+one lane and two banks (lane1) they are the boundaries after v0, v2, v3, v4,
+v6, v8, v10, v11, v12, v14, v15, v16, v18, v19, v20, v22, v24, v26, v27,
+v28 and v30, so every even-to-odd one and five odd-to-even ones. At wide it
+is the boundary after v15. Large, small and elen32 have none. A register
+group never spans v15 and v16, since both are aligned to every EMUL, so a
+window never needs that pair.
 
-The ready must be valid 1,042 ps before the clock edge and the index arrives
-1,042 ps after the previous one, which leaves 520 ps from index to ready. A
-decode of the index in that cycle (the shift by EEW, the word address, the
-skew sum and the bank) followed by the bank arbitration in the lanes does
-not fit. We therefore keep everything but the index in flops:
+Read-port bound
+^^^^^^^^^^^^^^^
 
-- The stream's EEW is fixed, so the index bits that form G are known before
-  the index arrives. We compare them for equality with H - 1, H and H + 1,
-  which are kept in flops already shifted into index position, together with
-  the bit masks of the group and of the byte offset.
-- ``xl_bank`` and ``xl_row`` depend only on flops. Requester A carries H + 1
-  or J and requester B carries H - 1 or J + 1, so the lanes can compare banks
-  before the index arrives, and only ``xl_req`` is late.
-- ``raw_ok`` answers the query words, which come from flops, so it is early
-  as well.
-- The operand lookup and the error checks run in parallel with the request
-  path and meet it only at the ready. ``xl_req`` does not wait for them,
-  because a request that matches the stream can be refused only against the
-  protocol (a killed tag presented after the kill cycle). Such a request may
-  take a bank read, whose data is dropped.
+A stage request beats every read port, so the stage must stop early enough
+that no port is beaten once it is urgent. A port request can lose every
+cycle of its first NR, and once urgent only to the other urgent ports, at
+most NR - 1 of them, so it is granted within 2 x NR - 1 cycles as long as
+no stage grant falls on or after its urgent cycle. The stage therefore
+stops while a read-port request would be urgent by the request's last
+grant: a request that reads no bank stops while one has waited NR cycles,
+a near window with a new group at NR - 1, and a far window at NR - 2,
+because it may be a same-bank pair. The unit keeps its own copy of the
+lane's wait counts from ``rd_req`` and lane 0's ``rd_grant``, so the stop
+comes from flops (``urgent_in_reg``).
 
-The index to ready path is then a masked VL_W-bit compare, the request
-valid, the lanes' arbitration and lane 0's grant. A far window moves its
-decode into a cycle of its own, which is where its extra cycle comes from.
-
-A synthesis estimate of the unit alone at the large build, at the slow corner
-and with port buffers, gives about 270 ps from the index to ``xl_req`` and
-140 ps from ``xl_grant`` to ``s_xl_ready``. That leaves little of the 520 ps,
-less clock uncertainty, for the lanes' arbitration and the grant's way back.
-The connected path, through lane 0's arbiter, has not been timed yet.
+Stopping every request only at NR, as the specification (Cross-lane reads)
+states, is not enough. The read arbiter's unit test with a full-rate stage
+that stopped there saw a port wait 2 x NR cycles at small. The unit test of
+``dvr_xlane`` and ``dvr_xlane_chk`` check the rule above.
 
 Response
 ^^^^^^^^
 
-A window taken in cycle t reads its banks in t + 1, the lanes merge the
-bypass overlay and return the words in t + 3, and the shift stage forms the
-window in t + 3 from the new words, the held group and the early register.
-The response is valid in t + 4 (XL_LATENCY) and is driven from flops. Bytes
-past the end of the register group are zero. When the group ends at a group
-boundary, no upper group is read there and the shifter fills with zeros.
-When a fractional group ends inside group 0, the lower group is ANDed with a
-byte mask at the shift stage. The mask is decoded from the fraction code,
-which travels down the response pipeline with the shift amount, so the
-index-to-ready path does not see it. The held register takes the upper
-group (or the masked lower group) of every window that is not refused.
+A window taken in cycle t asks for its banks in t + 1 (G + 1 of a same-bank
+pair in t + 2). The lanes merge the bypass overlay and return the words
+three cycles after the grant. Words granted in t + 1 wait a cycle in a
+register, so the shift stage in t + 5 has every group, and the response is
+valid in t + 6 (XL_LATENCY) from flops, the latency of a same-bank pair.
+Bytes past the end of the register group are zero. When the group ends at a
+group boundary, no upper group is read there and the shifter fills with
+zeros. When a fractional group ends inside group 0, the lower group is
+ANDed with a byte mask at the shift stage. The held register takes the
+upper group (or the masked lower group) of every window that is not
+refused.
 
-A refused request is taken in its first cycle and answered with zero data,
+A refused request is answered at the same latency with zero data,
 ``m_xl_err`` and the first code that applies, in this order: ERR_NOTAG,
 ERR_OPERAND (not declared, or declared without the cross-lane flag),
 ERR_RANGE (byte o at or past the end of the register group) and ERR_ORDER
 (the operand was released). It leaves the stream alone. A request must be
-held unchanged until it is taken, as at the read ports, unless its tag is
-killed.
+held unchanged until it is taken, unless its tag is killed.
 
-The request with ``s_xl_last`` ends the stream, and the release
-(``rel_valid`` with the tag and operand) follows in the next cycle from a
-flop. Its banks are read in the cycle of the release, so the scoreboard
-keeps holding younger writers through that cycle and clears the hold flag at
-its end. The lookup, however, must refuse a request of the same operand in
-that cycle with ERR_ORDER, so ``lk_released`` also takes a matching
-``rel_valid`` of the same cycle. ``kill_valid`` ends the stream and drops a
-far window in decode. Responses of windows taken before the kill still come.
+The request with ``s_xl_last`` ends the stream. The release (``rel_valid``
+with the tag and operand) comes with its last grant, in t + 1, or t + 2 for
+a pair, and the scoreboard clears the hold flag at the end of that cycle.
+A younger write is thus accepted no earlier than the bank read of the last
+grant and never reaches it through the bypass. The stage itself refuses a
+request of the same operand in t + 1 with ERR_ORDER, because the release of
+a pair has not reached the lookup then. ``kill_valid`` ends the stream.
+Windows already taken still read their banks and are answered.
 
 Scoreboard hooks
 ^^^^^^^^^^^^^^^^
@@ -1013,41 +1019,28 @@ The scoreboard provides the following.
 
 - Operand lookup for ``s_xl_tag`` and ``s_xl_opnd`` in the same cycle, as
   for a read port: ``lk_inflight``, ``lk_xlane`` (declared with the
-  cross-lane flag), ``lk_released``, ``lk_base``, ``lk_eew``, ``lk_emul``
-  (log2 of the registers in the group, 0 for a fraction and for EEW 1),
-  ``lk_frac`` (log2 of 1 / EMUL for a fraction, 0 otherwise) and ``lk_age``.
-  These fields are kept per operand from issue. ``lk_released`` is high once
-  the hold flag is clear, and also in the cycle of a ``rel_valid`` that names
-  the same tag and operand.
+  cross-lane flag), ``lk_released``, ``lk_written``, ``lk_base``,
+  ``lk_eew``, ``lk_emul`` (log2 of the registers in the group, 0 for a
+  fraction and for EEW 1) and ``lk_frac`` (log2 of 1 / EMUL for a fraction,
+  0 otherwise). ``lk_released`` is high once the hold flag is clear, and
+  also in the cycle of a ``rel_valid`` that names the same tag and operand.
+- ``lk_written`` comes from a flop per cross-lane operand, computed a cycle
+  ahead from the next closed bitmap: no older slot in flight has an open
+  group inside the operand's register group. An operand issued in the cycle
+  is checked against every slot in flight. The lookup ANDs it with the
+  restore-drain hold of the tag.
 - ``lk_drop``, high when the request's tag is in the set killed by this
   cycle's kill handshake. The request is neither taken nor answered.
 - RAW readiness of two query words. ``raw_ok[k]`` is high when no older
   instruction in flight has ``raw_word[k]`` in an open destination group. It
-  must depend only on flops and on ``raw_tag`` and ``raw_word``, which come
-  from flops. A closing write accepted in cycle c is therefore seen in
+  depends only on flops, so a closing write accepted in cycle c is seen in
   c + 1, as at the read ports.
 - The hold. A cross-lane operand blocks every younger writer of its register
-  group from issue until its release or a kill. The write-accept WAR check
-  takes it like a read-port operand that has not been read to its end, with
-  the whole register group ahead of its pointer. At a fractional EMUL the
-  hold covers the whole register.
-- ``rel_valid``, ``rel_tag`` and ``rel_opnd`` set the released flag, which
-  gives ERR_ORDER to a later request and lets the slot retire.
+  group from issue until its release or a kill, as a read-port operand that
+  has not been read to its end. At a fractional EMUL the hold covers the
+  whole register.
 - ``kill_valid`` is the rollback the scoreboard sends to the lanes one cycle
   after the kill handshake.
-
-Read arbiter hooks
-^^^^^^^^^^^^^^^^^^
-
-Each ``dvr_rdarb`` takes XL_REQS (2) more requesters, numbered NR and
-NR + 1 after the ports and ahead of the save. They rank among themselves and
-against the ports as the ports do: urgent after NR cycles, the longest wait
-first, then the age rank (``xl_age``), then the number. A save never wins
-over a cross-lane request, which keeps every wait within 2 x NR - 1 cycles
-(see ``dvr_rdarb``). A granted cross-lane read goes through the bank read and
-the bypass overlay exactly as a port read, and its merged word is returned
-on ``xl_rd_data`` in t + 3. All lanes take the same decisions, and the top
-passes lane 0's ``xl_grant`` and the words of every lane.
 
 Ports
 ^^^^^
@@ -1061,28 +1054,28 @@ lk_inflight           in    1                lookup of s_xl_tag, same cycle
 lk_xlane              in    1                operand declared cross-lane
 lk_released           in    1                operand's last request taken
 lk_drop               in    1                tag killed in this cycle
+lk_written            in    1                register group clear of RAW
 lk_base               in    REG_W            base register
 lk_eew                in    3                EEW code
 lk_emul               in    2                log2 of the registers in the group
 lk_frac               in    2                log2 of 1 / EMUL for a fraction
-lk_age                in    3                age rank of the tag
 raw_tag               out   3                reader of the query words, flops
-raw_word              out   2 x WORD_W       query words, flops
+raw_word              out   2 x WORD_W       H + 1 and H - 1, flops
 raw_ok                in    2                query word clear of RAW, early
-rel_valid             out   1                release, cycle after last, flops
+rel_valid             out   1                release, with the last grant
 rel_tag               out   3
 rel_opnd              out   2
 kill_valid            in    1                rollback, cycle after the handshake
-xl_req                out   2                requests A and B, late
+rd_req                in    NR               read requests, for the wait counts
+rd_grant              in    NR               lane 0's read grants
+xl_req                out   2                requests A and B, flops
 xl_bank               out   2 x BANK_W       banks, flops
 xl_row                out   2 x ROW_W        rows, flops
-xl_age                out   3                age rank, lk_age
-xl_grant              in    2                lane 0's grants, same cycle
 xl_rd_data            in    2 x DLEN         words of every lane, grant + 3
 ====================  ====  ===============  ====================================
 
-``s_xl_ready`` depends on the request, the lookup and ``xl_grant`` of the
-same cycle, and ``xl_req`` on the request, the lookup and ``raw_ok``. The
-``m_xl_*`` outputs, ``raw_*`` and ``rel_*`` come from flops. Reset clears the
-stream, the far window, the response pipeline and the release, and while
-``rst_n`` is low the ready, the requests and the response valid are low.
+``s_xl_ready`` depends on the request through the lookup, the error
+compares and the near compare. Every other output comes from flops. Reset
+clears the stream, the stage, the wait counts and the response pipeline,
+and while ``rst_n`` is low the ready, the requests and the response valid
+are low.

@@ -333,6 +333,19 @@ module dvr_xlane_chk #(
   a_bank_requests :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) xl_req == exp_xl_req);
 
+  // The stage stops early enough that none of its bank reads falls on a
+  // cycle with an urgent read-port request, which keeps the read ports'
+  // 2 x NR bound.
+  logic port_urgent;
+
+  always_comb begin
+    port_urgent = 1'b0;
+    for (int p = 0; p < NR; p++) if (rd_req[p] && port_wait[p] >= NR) port_urgent = 1'b1;
+  end
+
+  a_no_bank_over_urgent :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) xl_req != '0 |-> !port_urgent);
+
   a_distinct_banks :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       &xl_req |-> xl_bank[0+:BANK_W] != xl_bank[BANK_W+:BANK_W]);

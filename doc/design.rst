@@ -38,10 +38,13 @@ unit        instances                 job
 ==========  ========================  =============================================
 dvr_top     1                         ports, parameter checks, fan-out to lanes,
                                       response collection
-dvr_chain   1                         issue checks, eight slots, hazards, age,
-                                      write byte enables, commit, retire, errors
-dvr_body    5 in dvr_chain            one operand's EMUL, checks and body range
-dvr_map     in dvr_chain              (register, group) to (word, bank, row)
+dvr_chain   1                         slot flags, age, read, write and load
+                                      checks, hazards, write byte enables,
+                                      commit, retire, errors
+dvr_slots   1 in dvr_chain            issue checks, destination and operand
+                                      registers of the eight slots
+dvr_body    5 in dvr_slots            one operand's EMUL, checks and body range
+dvr_map     in dvr_chain, dvr_slots   (register, group) to (word, bank, row)
 dvr_hazard  NW + 8 in dvr_chain       one word against every older slot: open
                                       destination groups and readers ahead
 dvr_ready   1 in dvr_chain            next-cycle RAW readiness of every read
@@ -516,6 +519,15 @@ whose tag was in flight and clear of WAW and WAR.
 Every entry that leaves with ``tb_last`` set closes its group, and several
 can leave in one cycle. The slot flags, closed bitmaps, operand pointers and
 RAW flops are reset, while register numbers, maps and body bounds are not.
+
+The issue checks and the slot contents sit in ``dvr_slots``. It holds the
+``dvr_body`` instances, VLMAX, the error code priority and the maps of the
+first two groups of every operand, and it keeps the destination and operand
+registers (``vd_*_reg``, ``closed_reg``, ``ld_last_reg`` and ``op_*_reg``)
+with their updates at issue, read grant, closing write or return and
+cross-lane release. ``dvr_chain`` keeps the slot flags, age and head, and
+reads the slot contents under the same register names for its lookups and
+checks.
 
 The speculation logic sits in ``dvr_spec``. ``wr_req`` and ``tb_clear`` are
 forced low while a kill is recorded and while ``rb_busy`` or ``rb_done`` is

@@ -138,14 +138,9 @@ module dvr_chain #(
   localparam integer OPS_W = TAG_W + OPND_W;
   localparam integer BYTE_W = VL_W + 3;
   localparam integer NSRC_ISS = 4;  // issue checks run on vs1, vs2, vs3 and the mask
-  localparam integer NBODY = NSRC_ISS + 1;  // and the destination
-  localparam [VL_W-1:0] VLEN_VL = VLEN[VL_W-1:0];
-  localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [GRP_W-1:0] GRP_TWO = 2;
-  localparam [BYTE_W-1:0] BYTE_ONE = 1;
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
-  localparam [PTR_W-1:0] REG_GROUPS = WPR[PTR_W-1:0];
 
   // CLOCK AND RESET
   input clk;
@@ -300,34 +295,32 @@ module dvr_chain #(
   wire [XL_REQS-1:0] raw_clear;
 
   // DESTINATIONS
-  reg [NSLOT-1:0] vd_en_reg;
-  reg [NSLOT*REG_W-1:0] vd_base_reg;
-  reg [NSLOT*3-1:0] vd_eew_reg;
-  reg [NSLOT*PTR_W-1:0] vd_lo_reg;
-  reg [NSLOT*PTR_W-1:0] vd_hi_reg;
-  reg [NSLOT*BYTE_W-1:0] vd_byte_lo_reg;  // body bytes [lo, hi) for byte enables
-  reg [NSLOT*BYTE_W-1:0] vd_byte_hi_reg;
-  reg [NSLOT*NGRP-1:0] closed_reg;
-  reg [NSLOT*NGRP-1:0] ld_last_reg;  // closing load return taken
+  wire [NSLOT-1:0] vd_en_reg;
+  wire [NSLOT*REG_W-1:0] vd_base_reg;
+  wire [NSLOT*3-1:0] vd_eew_reg;
+  wire [NSLOT*PTR_W-1:0] vd_lo_reg;
+  wire [NSLOT*PTR_W-1:0] vd_hi_reg;
+  wire [NSLOT*BYTE_W-1:0] vd_byte_lo_reg;  // body bytes [lo, hi) for byte enables
+  wire [NSLOT*BYTE_W-1:0] vd_byte_hi_reg;
+  wire [NSLOT*NGRP-1:0] closed_reg;
+  wire [NSLOT*NGRP-1:0] ld_last_reg;  // closing load return taken
 
   // READ OPERANDS, INDEX TAG x NOPND + OPERAND
-  reg [NOPS-1:0] op_en_reg;  // declared and read through the read ports
-  reg [NOPS*REG_W-1:0] op_base_reg;
-  reg [NOPS*PTR_W-1:0] op_lo_reg;
-  reg [NOPS*PTR_W-1:0] op_hi_reg;
-  reg [NOPS*PTR_W-1:0] op_ptr_reg;  // next group to read
-  reg [NOPS*WORD_W-1:0] op_word_reg;  // map of the next group
-  reg [NOPS*BANK_W-1:0] op_bank_reg;
-  reg [NOPS*ROW_W-1:0] op_row_reg;
-  reg [NOPS*WORD_W-1:0] op_after_word_reg;  // map of the group after it
-  reg [NOPS*BANK_W-1:0] op_after_bank_reg;
-  reg [NOPS*ROW_W-1:0] op_after_row_reg;
-  reg [NOPS-1:0] op_ready_reg;  // next group clear of RAW
-  reg [NOPS-1:0] op_xlane_reg;  // declared cross-lane
-  reg [NOPS-1:0] op_hold_reg;  // cross-lane and not yet released
-  reg [NOPS*3-1:0] op_eew_reg;
-  reg [NOPS*EMUL_W-1:0] op_emul_reg;
-  reg [NOPS*FRAC_W-1:0] op_frac_reg;
+  wire [NOPS-1:0] op_en_reg;  // declared and read through the read ports
+  wire [NOPS*REG_W-1:0] op_base_reg;
+  wire [NOPS*PTR_W-1:0] op_lo_reg;
+  wire [NOPS*PTR_W-1:0] op_hi_reg;
+  wire [NOPS*PTR_W-1:0] op_ptr_reg;  // next group to read
+  wire [NOPS*WORD_W-1:0] op_word_reg;  // map of the next group
+  wire [NOPS*BANK_W-1:0] op_bank_reg;
+  wire [NOPS*ROW_W-1:0] op_row_reg;
+  wire [NOPS*WORD_W-1:0] op_after_word_reg;  // map of the group after it
+  wire [NOPS-1:0] op_ready_reg;  // next group clear of RAW
+  wire [NOPS-1:0] op_xlane_reg;  // declared cross-lane
+  wire [NOPS-1:0] op_hold_reg;  // cross-lane and not yet released
+  wire [NOPS*3-1:0] op_eew_reg;
+  wire [NOPS*EMUL_W-1:0] op_emul_reg;
+  wire [NOPS*FRAC_W-1:0] op_frac_reg;
 
   // Operands that hold younger writers of their groups. A cross-lane
   // operand spans its whole register group with the pointer at 0.
@@ -338,7 +331,6 @@ module dvr_chain #(
   reg [NSRC*ERR_W-1:0] err_code_reg;
   reg [NSRC*TAG_W-1:0] err_tag_reg;
 
-  genvar go;
   genvar gp;
 
   // AGE
@@ -384,213 +376,14 @@ module dvr_chain #(
     retire = valid_reg & committed_reg & dest_done & reads_done & ~tag_busy;
   end
 
-  // EMUL CODE
-  // Fractions, the mask layout and element 0 take one register.
-  function [EMUL_W-1:0] emul_code;
-    input [2:0] vlmul;
-    input [2:0] vsew;
-    input [2:0] eew;
-    input elem0;
-    reg [4:0] sum;
-    begin
-      sum = {{2{vlmul[2]}}, vlmul} + {3'b000, eew[1:0]} - {2'b00, vsew};
-      if (eew[2] || elem0 || sum[4] || (sum > 5'd3)) begin
-        emul_code = {EMUL_W{1'b0}};
-      end else begin
-        emul_code = sum[EMUL_W-1:0];
-      end
-    end
-  endfunction
-
-  // Fractional EMUL as log2 of its denominator, 0 for one register or more
-  function [FRAC_W-1:0] frac_code;
-    input [2:0] vlmul;
-    input [2:0] vsew;
-    input [2:0] eew;
-    input elem0;
-    reg [4:0] sum;
-    reg [4:0] magnitude;
-    begin
-      sum = {{2{vlmul[2]}}, vlmul} + {3'b000, eew[1:0]} - {2'b00, vsew};
-      magnitude = -sum;
-      if (eew[2] || elem0 || !sum[4] || (magnitude > 5'd3)) begin
-        frac_code = {FRAC_W{1'b0}};
-      end else begin
-        frac_code = magnitude[FRAC_W-1:0];
-      end
-    end
-  endfunction
-
-  // ISSUE CHECKS
+  // ISSUE
   wire iss_fire = s_iss_valid & s_iss_ready;
-  wire [NBODY-1:0] body_declared = {s_iss_vd_en, ~s_iss_vm, s_iss_src_en};
-  wire [NBODY*3-1:0] body_eew = {s_iss_vd_eew, EEW_1, s_iss_src_eew};
-  wire [NBODY-1:0] body_elem0 = {s_iss_vd_elem0, 1'b0, s_iss_src_elem0};
-  wire [NBODY*REG_W-1:0] body_reg = {s_iss_vd_reg, {REG_W{1'b0}}, s_iss_src_reg};
-  wire [NBODY-1:0] body_err_sew;
-  wire [NBODY-1:0] body_err_emul;
-  wire [NBODY-1:0] body_err_align;
-  wire [NBODY*PTR_W-1:0] body_lo;
-  wire [NBODY*PTR_W-1:0] body_hi;
-
-  generate
-    for (go = 0; go < NBODY; go = go + 1) begin : g_body
-      dvr_body #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_body (
-          .vsew(s_iss_vsew),
-          .vlmul(s_iss_vlmul),
-          .vl(s_iss_vl),
-          .vstart(s_iss_vstart),
-          .eew(body_eew[go*3+:3]),
-          .elem0(body_elem0[go]),
-          .is_dest(go == NSRC_ISS),
-          .base_reg(body_reg[go*REG_W+:REG_W]),
-          .err_sew(body_err_sew[go]),
-          .err_emul(body_err_emul[go]),
-          .err_align(body_err_align[go]),
-          .body_lo(body_lo[go*PTR_W+:PTR_W]),
-          .body_hi(body_hi[go*PTR_W+:PTR_W])
-      );
-    end
-  endgenerate
-
-  // VLMAX = VLEN >> (3 + vsew - log2 LMUL), a shift of 0 to 9
-  wire [3:0] vlmax_shift = 4'd3 + {2'b00, s_iss_vsew[1:0]} - {s_iss_vlmul[2], s_iss_vlmul};
-  wire [VL_W-1:0] vlmax = VLEN_VL >> vlmax_shift;
-
-  wire iss_err_vill = s_iss_vill | s_iss_vsew[2] | (s_iss_vlmul == VLMUL_RSV);
-  wire iss_err_sew = ((ELEN < 64) & (s_iss_vsew == VSEW_E64)) | |(body_declared & body_err_sew);
-  wire iss_err_emul = |(body_declared & body_err_emul);
-  wire iss_err_align = |(body_declared & body_err_align);
-  wire iss_err_vl = (s_iss_vl > vlmax);
-  wire iss_err_tag = (s_iss_tag != expected_reg);
-  wire iss_err_nonspec = ~s_iss_spec & |uncommitted;
+  wire [ERR_W-1:0] iss_code;
+  wire iss_ok;
   wire iss_err_undo;
-  reg [ERR_W-1:0] iss_code;
-
-  always @* begin
-    if (iss_err_vill) begin
-      iss_code = ERR_VILL;
-    end else if (iss_err_sew) begin
-      iss_code = ERR_SEW;
-    end else if (iss_err_emul) begin
-      iss_code = ERR_EMUL;
-    end else if (iss_err_align) begin
-      iss_code = ERR_ALIGN;
-    end else if (iss_err_vl) begin
-      iss_code = ERR_VL;
-    end else if (iss_err_tag) begin
-      iss_code = ERR_TAG;
-    end else if (iss_err_nonspec) begin
-      iss_code = ERR_NONSPEC;
-    end else if (iss_err_undo) begin
-      iss_code = ERR_UNDO;
-    end else begin
-      iss_code = ERR_NONE;
-    end
-  end
-
-  wire iss_ok = (iss_code == ERR_NONE);
-
-  // ISSUE SLOT CONTENTS
-  // A refused instruction keeps no operands and no destination, so it is
-  // complete at issue.
-  wire [PTR_W-1:0] iss_vd_lo = body_lo[NSRC_ISS*PTR_W+:PTR_W];
-  wire [PTR_W-1:0] iss_vd_hi = body_hi[NSRC_ISS*PTR_W+:PTR_W];
-  wire [NSRC_ISS-1:0] iss_op_xlane = {1'b0, s_iss_src_xlane};
-  wire [NSRC_ISS-1:0] iss_op_live = body_declared[NSRC_ISS-1:0] & {NSRC_ISS{iss_ok}};
-  wire [NSRC_ISS-1:0] iss_op_en = iss_op_live & ~iss_op_xlane;
-  wire [NSRC_ISS-1:0] iss_op_hold = iss_op_live & iss_op_xlane;
-  reg [NGRP-1:0] iss_closed;
-  reg [BYTE_W-1:0] iss_byte_lo;
-  reg [BYTE_W-1:0] iss_byte_hi;
-  reg [BYTE_W-1:0] iss_vl_wide;
-  reg [BYTE_W-1:0] iss_vstart_wide;
-
-  always @* begin : p_iss_slot
-    integer g;
-    for (g = 0; g < NGRP; g = g + 1) begin
-      iss_closed[g] = ~(iss_ok & s_iss_vd_en & (g >= iss_vd_lo) & (g < iss_vd_hi));
-    end
-
-    iss_vl_wide = {BYTE_W{1'b0}};
-    iss_vl_wide[VL_W-1:0] = s_iss_vl;
-    iss_vstart_wide = {BYTE_W{1'b0}};
-    iss_vstart_wide[VL_W-1:0] = s_iss_vstart;
-    if (s_iss_vd_elem0) begin
-      // Exactly the bytes of element 0
-      iss_byte_lo = {BYTE_W{1'b0}};
-      if (s_iss_vd_eew == EEW_1) begin
-        iss_byte_hi = BYTE_ONE;
-      end else begin
-        iss_byte_hi = BYTE_ONE << s_iss_vd_eew[1:0];
-      end
-    end else if (s_iss_vd_eew == EEW_1) begin
-      // Mask layout: every byte that holds a bit of the body
-      iss_byte_lo = iss_vstart_wide >> 3;
-      iss_byte_hi = (iss_vl_wide + 'd7) >> 3;
-    end else begin
-      iss_byte_lo = iss_vstart_wide << s_iss_vd_eew[1:0];
-      iss_byte_hi = iss_vl_wide << s_iss_vd_eew[1:0];
-    end
-  end
-
-  // Maps of the first two body groups of every operand
+  wire [PTR_W-1:0] iss_vd_lo;
+  wire [PTR_W-1:0] iss_vd_hi;
   wire [NSRC_ISS*WORD_W-1:0] iss_word;
-  wire [NSRC_ISS*BANK_W-1:0] iss_bank;
-  wire [ NSRC_ISS*ROW_W-1:0] iss_row;
-  wire [NSRC_ISS*WORD_W-1:0] iss_after_word;
-  wire [NSRC_ISS*BANK_W-1:0] iss_after_bank;
-  wire [ NSRC_ISS*ROW_W-1:0] iss_after_row;
-
-  generate
-    for (go = 0; go < NSRC_ISS; go = go + 1) begin : g_iss_map
-      wire [GRP_W-1:0] first = body_lo[go*PTR_W+:GRP_W];
-      wire [GRP_W-1:0] second = first + {{(GRP_W - 1) {1'b0}}, 1'b1};
-
-      dvr_map #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_first (
-          .base_reg(body_reg[go*REG_W+:REG_W]),
-          .group(first),
-          .word(iss_word[go*WORD_W+:WORD_W]),
-          .bank(iss_bank[go*BANK_W+:BANK_W]),
-          .row(iss_row[go*ROW_W+:ROW_W])
-      );
-
-      dvr_map #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_second (
-          .base_reg(body_reg[go*REG_W+:REG_W]),
-          .group(second),
-          .word(iss_after_word[go*WORD_W+:WORD_W]),
-          .bank(iss_after_bank[go*BANK_W+:BANK_W]),
-          .row(iss_after_row[go*ROW_W+:ROW_W])
-      );
-    end
-  endgenerate
 
   // READ LOOKUP
   wire [NR-1:0] rd_take = rd_grant & rd_req;
@@ -673,34 +466,6 @@ module dvr_chain #(
   assign lk_emul = op_emul_reg[xl_op*EMUL_W+:EMUL_W];
   assign lk_frac = op_frac_reg[xl_op*FRAC_W+:FRAC_W];
   assign lk_age = rank[xl_tag*TAG_W+:TAG_W];
-
-  // READ GRANT SELECT
-  // An operand is granted on one port at most, so the port's maps are
-  // picked with an AND-OR rather than a priority chain.
-  reg [NOPS-1:0] op_take;
-  reg [NOPS*WORD_W-1:0] op_take_word;
-  reg [NOPS*BANK_W-1:0] op_take_bank;
-  reg [NOPS*ROW_W-1:0] op_take_row;
-
-  always @* begin : p_take
-    integer i;
-    integer p;
-    op_take = {NOPS{1'b0}};
-    op_take_word = {NOPS * WORD_W{1'b0}};
-    op_take_bank = {NOPS * BANK_W{1'b0}};
-    op_take_row = {NOPS * ROW_W{1'b0}};
-    for (i = 0; i < NOPS; i = i + 1) begin
-      for (p = 0; p < NR; p = p + 1) begin
-        op_take[i] = op_take[i] | rd_take_op[p*NOPS+i];
-        op_take_word[i*WORD_W+:WORD_W] = op_take_word[i*WORD_W+:WORD_W] |
-            ({WORD_W{rd_take_op[p*NOPS+i]}} & rd_after_word[p*WORD_W+:WORD_W]);
-        op_take_bank[i*BANK_W+:BANK_W] = op_take_bank[i*BANK_W+:BANK_W] |
-            ({BANK_W{rd_take_op[p*NOPS+i]}} & rd_after_bank[p*BANK_W+:BANK_W]);
-        op_take_row[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W] |
-            ({ROW_W{rd_take_op[p*NOPS+i]}} & rd_after_row[p*ROW_W+:ROW_W]);
-      end
-    end
-  end
 
   // WRITE CHECK
   wire [NW*WORD_W-1:0] wr_word;
@@ -964,6 +729,95 @@ module dvr_chain #(
 
   assign raw_ok = raw_clear & {XL_REQS{~drain_hold[raw_tag]}};
 
+  // SLOT CONTENTS
+  dvr_slots #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .iss_fire(iss_fire),
+      .s_iss_tag(s_iss_tag),
+      .s_iss_spec(s_iss_spec),
+      .s_iss_vsew(s_iss_vsew),
+      .s_iss_vlmul(s_iss_vlmul),
+      .s_iss_vill(s_iss_vill),
+      .s_iss_vl(s_iss_vl),
+      .s_iss_vstart(s_iss_vstart),
+      .s_iss_vm(s_iss_vm),
+      .s_iss_src_en(s_iss_src_en),
+      .s_iss_src_reg(s_iss_src_reg),
+      .s_iss_src_eew(s_iss_src_eew),
+      .s_iss_src_xlane(s_iss_src_xlane),
+      .s_iss_src_elem0(s_iss_src_elem0),
+      .s_iss_vd_en(s_iss_vd_en),
+      .s_iss_vd_reg(s_iss_vd_reg),
+      .s_iss_vd_eew(s_iss_vd_eew),
+      .s_iss_vd_elem0(s_iss_vd_elem0),
+      .expected_reg(expected_reg),
+      .uncommitted(uncommitted),
+      .iss_err_undo(iss_err_undo),
+      .iss_code(iss_code),
+      .iss_ok(iss_ok),
+      .iss_vd_lo(iss_vd_lo),
+      .iss_vd_hi(iss_vd_hi),
+      .iss_word(iss_word),
+      .ready_issue(ready_issue),
+      .rd_take_op(rd_take_op),
+      .rd_after_word(rd_after_word),
+      .rd_after_bank(rd_after_bank),
+      .rd_after_row(rd_after_row),
+      .ready_stay(ready_stay),
+      .ready_take(ready_take),
+      .wr_tag(wr_tag),
+      .wr_group(wr_group),
+      .wr_last(wr_last),
+      .wr_req(wr_req),
+      .wr_accept(wr_accept),
+      .tb_valid(tb_valid),
+      .tb_tag(tb_tag),
+      .tb_group(tb_group),
+      .tb_last(tb_last),
+      .tb_leave(tb_leave),
+      .ld_push(ld_push),
+      .ld_tag(ld_tag),
+      .ld_group(ld_group),
+      .ld_last(ld_last),
+      .rel_valid(rel_valid),
+      .rel_tag(rel_tag),
+      .rel_opnd(rel_opnd),
+      .vd_en_reg(vd_en_reg),
+      .vd_base_reg(vd_base_reg),
+      .vd_eew_reg(vd_eew_reg),
+      .vd_lo_reg(vd_lo_reg),
+      .vd_hi_reg(vd_hi_reg),
+      .vd_byte_lo_reg(vd_byte_lo_reg),
+      .vd_byte_hi_reg(vd_byte_hi_reg),
+      .closed_reg(closed_reg),
+      .ld_last_reg(ld_last_reg),
+      .op_en_reg(op_en_reg),
+      .op_base_reg(op_base_reg),
+      .op_lo_reg(op_lo_reg),
+      .op_hi_reg(op_hi_reg),
+      .op_ptr_reg(op_ptr_reg),
+      .op_word_reg(op_word_reg),
+      .op_bank_reg(op_bank_reg),
+      .op_row_reg(op_row_reg),
+      .op_after_word_reg(op_after_word_reg),
+      .op_ready_reg(op_ready_reg),
+      .op_xlane_reg(op_xlane_reg),
+      .op_hold_reg(op_hold_reg),
+      .op_eew_reg(op_eew_reg),
+      .op_emul_reg(op_emul_reg),
+      .op_frac_reg(op_frac_reg)
+  );
+
   // COMMIT
   wire cmt_oldest = uncommitted[s_cmt_tag] & ~|(uncommitted & older[s_cmt_tag*NSLOT+:NSLOT]);
   wire cmt_clash;
@@ -977,115 +831,16 @@ module dvr_chain #(
   reg [NSLOT-1:0] spec_next;
   reg [TAG_W-1:0] expected_next;
   reg [TAG_W-1:0] head_next;
-  reg [NSLOT-1:0] vd_en_next;
-  reg [NSLOT*REG_W-1:0] vd_base_next;
-  reg [NSLOT*3-1:0] vd_eew_next;
-  reg [NSLOT*PTR_W-1:0] vd_lo_next;
-  reg [NSLOT*PTR_W-1:0] vd_hi_next;
-  reg [NSLOT*BYTE_W-1:0] vd_byte_lo_next;
-  reg [NSLOT*BYTE_W-1:0] vd_byte_hi_next;
-  reg [NSLOT*NGRP-1:0] closed_next;
-  reg [NSLOT*NGRP-1:0] ld_last_next;
-  reg [NOPS-1:0] op_en_next;
-  reg [NOPS*REG_W-1:0] op_base_next;
-  reg [NOPS*PTR_W-1:0] op_lo_next;
-  reg [NOPS*PTR_W-1:0] op_hi_next;
-  reg [NOPS*PTR_W-1:0] op_ptr_next;
-  reg [NOPS*WORD_W-1:0] op_word_next;
-  reg [NOPS*BANK_W-1:0] op_bank_next;
-  reg [NOPS*ROW_W-1:0] op_row_next;
-  reg [NOPS*WORD_W-1:0] op_after_word_next;
-  reg [NOPS*BANK_W-1:0] op_after_bank_next;
-  reg [NOPS*ROW_W-1:0] op_after_row_next;
-  reg [NOPS-1:0] op_ready_next;
-  reg [NOPS-1:0] op_xlane_next;
-  reg [NOPS-1:0] op_hold_next;
-  reg [NOPS*3-1:0] op_eew_next;
-  reg [NOPS*EMUL_W-1:0] op_emul_next;
-  reg [NOPS*FRAC_W-1:0] op_frac_next;
 
   always @* begin : p_next
-    integer p;
-    integer e;
-    integer o;
-    integer i;
-    reg [TAG_W-1:0] close_tag;
-    reg [OPS_W-1:0] fill_op;
-    reg [EMUL_W-1:0] iss_op_emul;
-
-    fill_op = {OPS_W{1'b0}};
-    iss_op_emul = {EMUL_W{1'b0}};
     valid_next = valid_reg & ~retire;
     committed_next = committed_reg;
     spec_next = spec_reg;
     expected_next = expected_reg;
-    vd_en_next = vd_en_reg;
-    vd_base_next = vd_base_reg;
-    vd_eew_next = vd_eew_reg;
-    vd_lo_next = vd_lo_reg;
-    vd_hi_next = vd_hi_reg;
-    vd_byte_lo_next = vd_byte_lo_reg;
-    vd_byte_hi_next = vd_byte_hi_reg;
-    closed_next = closed_reg;
-    ld_last_next = ld_last_reg;
-    op_en_next = op_en_reg;
-    op_base_next = op_base_reg;
-    op_lo_next = op_lo_reg;
-    op_hi_next = op_hi_reg;
-    op_ptr_next = op_ptr_reg;
-    op_word_next = op_word_reg;
-    op_bank_next = op_bank_reg;
-    op_row_next = op_row_reg;
-    op_after_word_next = op_after_word_reg;
-    op_after_bank_next = op_after_bank_reg;
-    op_after_row_next = op_after_row_reg;
-    op_ready_next = op_ready_reg;
-    op_xlane_next = op_xlane_reg;
-    op_hold_next = op_hold_reg;
-    op_eew_next = op_eew_reg;
-    op_emul_next = op_emul_reg;
-    op_frac_next = op_frac_reg;
 
     // Commit
     if (cmt_ok) begin
       committed_next[s_cmt_tag] = 1'b1;
-    end
-
-    // Read grants shift the operand's maps
-    for (i = 0; i < NOPS; i = i + 1) begin
-      if (op_take[i]) begin
-        op_ptr_next[i*PTR_W+:PTR_W] = op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE;
-        op_word_next[i*WORD_W+:WORD_W] = op_after_word_reg[i*WORD_W+:WORD_W];
-        op_bank_next[i*BANK_W+:BANK_W] = op_after_bank_reg[i*BANK_W+:BANK_W];
-        op_row_next[i*ROW_W+:ROW_W] = op_after_row_reg[i*ROW_W+:ROW_W];
-        op_after_word_next[i*WORD_W+:WORD_W] = op_take_word[i*WORD_W+:WORD_W];
-        op_after_bank_next[i*BANK_W+:BANK_W] = op_take_bank[i*BANK_W+:BANK_W];
-        op_after_row_next[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W];
-      end
-      op_ready_next[i] = op_take[i] ? ready_take[i] : ready_stay[i];
-    end
-
-    // Closing writes and returns
-    for (p = 0; p < NW; p = p + 1) begin
-      close_tag = wr_tag[p*TAG_W+:TAG_W];
-      if (wr_accept[p] && wr_req[p] && wr_last[p]) begin
-        closed_next[{close_tag, wr_group[p*GRP_W+:GRP_W]}] = 1'b1;
-      end
-    end
-    for (e = 0; e < TB_DEPTH; e = e + 1) begin
-      close_tag = tb_tag[e*TAG_W+:TAG_W];
-      if (tb_leave[e] && tb_valid[e] && tb_last[e]) begin
-        closed_next[{close_tag, tb_group[e*GRP_W+:GRP_W]}] = 1'b1;
-      end
-    end
-    if (ld_push && ld_last) begin
-      ld_last_next[{ld_tag, ld_group}] = 1'b1;
-    end
-
-    // Cross-lane release. An issue into the same slot in this cycle comes
-    // after it and keeps its own hold.
-    if (rel_valid) begin
-      op_hold_next[{rel_tag, rel_opnd}] = 1'b0;
     end
 
     // Issue into the expected slot
@@ -1094,41 +849,6 @@ module dvr_chain #(
       committed_next[expected_reg] = 1'b0;
       spec_next[expected_reg] = s_iss_spec;
       expected_next = expected_reg + 1'b1;
-      vd_en_next[expected_reg] = iss_ok & s_iss_vd_en;
-      vd_base_next[expected_reg*REG_W+:REG_W] = s_iss_vd_reg;
-      vd_eew_next[expected_reg*3+:3] = s_iss_vd_eew;
-      vd_lo_next[expected_reg*PTR_W+:PTR_W] = iss_vd_lo;
-      vd_hi_next[expected_reg*PTR_W+:PTR_W] = iss_vd_hi;
-      vd_byte_lo_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_lo;
-      vd_byte_hi_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_hi;
-      closed_next[expected_reg*NGRP+:NGRP] = iss_closed;
-      ld_last_next[expected_reg*NGRP+:NGRP] = {NGRP{1'b0}};
-      for (o = 0; o < NSRC_ISS; o = o + 1) begin
-        fill_op = {expected_reg, o[OPND_W-1:0]};
-        iss_op_emul = emul_code(s_iss_vlmul, s_iss_vsew, body_eew[o*3+:3], body_elem0[o]);
-        op_en_next[fill_op] = iss_op_en[o];
-        op_xlane_next[fill_op] = iss_op_hold[o];
-        op_hold_next[fill_op] = iss_op_hold[o];
-        op_base_next[fill_op*REG_W+:REG_W] = body_reg[o*REG_W+:REG_W];
-        op_eew_next[fill_op*3+:3] = body_eew[o*3+:3];
-        op_emul_next[fill_op*EMUL_W+:EMUL_W] = iss_op_emul;
-        op_frac_next[fill_op*FRAC_W+:FRAC_W] =
-            frac_code(s_iss_vlmul, s_iss_vsew, body_eew[o*3+:3], body_elem0[o]);
-        op_lo_next[fill_op*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
-        op_hi_next[fill_op*PTR_W+:PTR_W] = body_hi[o*PTR_W+:PTR_W];
-        op_ptr_next[fill_op*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
-        if (iss_op_xlane[o]) begin
-          op_hi_next[fill_op*PTR_W+:PTR_W]  = REG_GROUPS << iss_op_emul;
-          op_ptr_next[fill_op*PTR_W+:PTR_W] = {PTR_W{1'b0}};
-        end
-        op_word_next[fill_op*WORD_W+:WORD_W] = iss_word[o*WORD_W+:WORD_W];
-        op_bank_next[fill_op*BANK_W+:BANK_W] = iss_bank[o*BANK_W+:BANK_W];
-        op_row_next[fill_op*ROW_W+:ROW_W] = iss_row[o*ROW_W+:ROW_W];
-        op_after_word_next[fill_op*WORD_W+:WORD_W] = iss_after_word[o*WORD_W+:WORD_W];
-        op_after_bank_next[fill_op*BANK_W+:BANK_W] = iss_after_bank[o*BANK_W+:BANK_W];
-        op_after_row_next[fill_op*ROW_W+:ROW_W] = iss_after_row[o*ROW_W+:ROW_W];
-        op_ready_next[fill_op] = ready_issue[o];
-      end
     end
 
     // Kill frees T and every younger slot and expects T next
@@ -1204,14 +924,6 @@ module dvr_chain #(
       spec_reg <= {NSLOT{1'b0}};
       expected_reg <= {TAG_W{1'b0}};
       head_reg <= {TAG_W{1'b0}};
-      vd_en_reg <= {NSLOT{1'b0}};
-      closed_reg <= {NSLOT * NGRP{1'b1}};
-      ld_last_reg <= {NSLOT * NGRP{1'b0}};
-      op_en_reg <= {NOPS{1'b0}};
-      op_ptr_reg <= {NOPS * PTR_W{1'b0}};
-      op_ready_reg <= {NOPS{1'b0}};
-      op_xlane_reg <= {NOPS{1'b0}};
-      op_hold_reg <= {NOPS{1'b0}};
       err_valid_reg <= {NSRC{1'b0}};
     end else begin
       valid_reg <= valid_next;
@@ -1219,40 +931,14 @@ module dvr_chain #(
       spec_reg <= spec_next;
       expected_reg <= expected_next;
       head_reg <= head_next;
-      vd_en_reg <= vd_en_next;
-      closed_reg <= closed_next;
-      ld_last_reg <= ld_last_next;
-      op_en_reg <= op_en_next;
-      op_ptr_reg <= op_ptr_next;
-      op_ready_reg <= op_ready_next;
-      op_xlane_reg <= op_xlane_next;
-      op_hold_reg <= op_hold_next;
       err_valid_reg <= err_valid_next;
     end
   end
 
   // PAYLOADS
   always @(posedge clk) begin
-    vd_base_reg <= vd_base_next;
-    vd_eew_reg <= vd_eew_next;
-    vd_lo_reg <= vd_lo_next;
-    vd_hi_reg <= vd_hi_next;
-    vd_byte_lo_reg <= vd_byte_lo_next;
-    vd_byte_hi_reg <= vd_byte_hi_next;
-    op_base_reg <= op_base_next;
-    op_eew_reg <= op_eew_next;
-    op_emul_reg <= op_emul_next;
-    op_frac_reg <= op_frac_next;
-    op_lo_reg <= op_lo_next;
-    op_hi_reg <= op_hi_next;
-    op_word_reg <= op_word_next;
-    op_bank_reg <= op_bank_next;
-    op_row_reg <= op_row_next;
-    op_after_word_reg <= op_after_word_next;
-    op_after_bank_reg <= op_after_bank_next;
-    op_after_row_reg <= op_after_row_next;
     err_code_reg <= err_code_next;
-    err_tag_reg <= err_tag_next;
+    err_tag_reg  <= err_tag_next;
   end
 
   // OUTPUTS

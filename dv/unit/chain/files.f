@@ -6,6 +6,7 @@ rtl/dvr_byteen.v
 rtl/dvr_ready.v
 rtl/dvr_tbflag.v
 rtl/dvr_spec.v
+rtl/dvr_slots.v
 rtl/dvr_chain.v
 dv/checkers/dvr_chain_chk.sv
 dv/unit/chain/tb_chain.sv

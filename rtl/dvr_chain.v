@@ -62,6 +62,7 @@ module dvr_chain #(
     lk_xlane,
     lk_released,
     lk_drop,
+    lk_written,
     lk_base,
     lk_eew,
     lk_emul,
@@ -201,6 +202,7 @@ module dvr_chain #(
   output lk_xlane;
   output lk_released;
   output lk_drop;
+  output lk_written;
   output [REG_W-1:0] lk_base;
   output [2:0] lk_eew;
   output [EMUL_W-1:0] lk_emul;
@@ -453,10 +455,10 @@ module dvr_chain #(
 
   assign lk_inflight = valid_reg[xl_tag];
   assign lk_xlane = op_xlane_reg[xl_op];
-  // rel_valid comes from a flop of the port, in the cycle after the last
-  // request's ready. A request in that cycle is matched against it here, so
-  // that it is refused at once. The WAR hold keeps op_hold_reg, because the
-  // banks of the last window are read in that cycle.
+  // rel_valid comes with the last window's last grant. A request in that
+  // cycle is matched against it here, so that it is refused at once. The
+  // WAR hold keeps op_hold_reg through that cycle, because its bank read
+  // comes a cycle later.
   wire xl_releasing = rel_valid && (rel_tag == xl_tag) && (rel_opnd == xl_opnd);
 
   assign lk_released = ~op_hold_reg[xl_op] | xl_releasing;
@@ -466,6 +468,73 @@ module dvr_chain #(
   assign lk_emul = op_emul_reg[xl_op*EMUL_W+:EMUL_W];
   assign lk_frac = op_frac_reg[xl_op*FRAC_W+:FRAC_W];
   assign lk_age = rank[xl_tag*TAG_W+:TAG_W];
+
+  // Every group of a cross-lane operand's register group clear of RAW, a
+  // cycle ahead from the next slot contents. Both register groups are
+  // aligned, so register k of an older destination is inside the operand's
+  // group when it is one of its registers, and then only the groups below
+  // the operand's count per register are compared. A slot that issues is
+  // younger than every slot in flight, so the age rows serve the next cycle.
+  wire [NSLOT*NGRP-1:0] closed_next;
+  // The mask operand's fields are not used, since v0 is never read across lanes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NOPS*REG_W-1:0] op_base_next;
+  wire [NOPS*EMUL_W-1:0] op_emul_next;
+  wire [NOPS*FRAC_W-1:0] op_frac_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NOPS-1:0] op_written_next;
+  reg [NOPS-1:0] op_written_reg;
+
+  genvar gx;
+
+  generate
+    for (gx = 0; gx < NOPS; gx = gx + 1) begin : g_written
+      if (gx % NOPND == NOPND - 1) begin : g_mask
+        assign op_written_next[gx] = 1'b0;
+      end else begin : g_source
+        wire [REG_W-1:0] base = op_base_next[gx*REG_W+:REG_W];
+        wire [EMUL_W-1:0] emul = op_emul_next[gx*EMUL_W+:EMUL_W];
+        wire [FRAC_W-1:0] frac = op_frac_next[gx*FRAC_W+:FRAC_W];
+        wire [NSLOT-1:0] open_hit;
+        reg [WPR-1:0] in_register;  // groups of a register inside the operand
+
+        always @* begin : p_in_register
+          integer g;
+          for (g = 0; g < WPR; g = g + 1) begin
+            in_register[g] = (g == 0) || ((g << frac) < WPR);
+          end
+        end
+
+        for (gp = 0; gp < NSLOT; gp = gp + 1) begin : g_slot
+          reg [NGRP-1:0] covered;
+
+          always @* begin : p_covered
+            integer k;
+            reg [REG_W-1:0] distance;
+            for (k = 0; k < NGRP / WPR; k = k + 1) begin
+              distance = vd_base_reg[gp*REG_W+:REG_W] + k[REG_W-1:0] - base;
+              covered[k*WPR+:WPR] = ((distance >> emul) == {REG_W{1'b0}}) ?
+                  in_register : {WPR{1'b0}};
+            end
+          end
+
+          assign open_hit[gp] = |(covered & ~closed_next[gp*NGRP+:NGRP]);
+        end
+
+        assign op_written_next[gx] = ~|(open_hit & older[(gx/NOPND)*NSLOT+:NSLOT]);
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      op_written_reg <= {NOPS{1'b0}};
+    end else begin
+      op_written_reg <= op_written_next;
+    end
+  end
+
+  assign lk_written = op_written_reg[xl_op] & ~drain_hold[xl_tag];
 
   // WRITE CHECK
   wire [NW*WORD_W-1:0] wr_word;
@@ -815,7 +884,11 @@ module dvr_chain #(
       .op_hold_reg(op_hold_reg),
       .op_eew_reg(op_eew_reg),
       .op_emul_reg(op_emul_reg),
-      .op_frac_reg(op_frac_reg)
+      .op_frac_reg(op_frac_reg),
+      .closed_next(closed_next),
+      .op_base_next(op_base_next),
+      .op_emul_next(op_emul_next),
+      .op_frac_next(op_frac_next)
   );
 
   // COMMIT

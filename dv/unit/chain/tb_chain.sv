@@ -69,6 +69,7 @@ module tb #(
   logic lk_xlane;
   logic lk_released;
   logic lk_drop;
+  logic lk_written;
   logic [REG_W-1:0] lk_base;
   logic [2:0] lk_eew;
   logic [1:0] lk_emul;
@@ -1368,6 +1369,8 @@ module tb #(
     int t, o;
     bit drop;
     bit released;
+    bit written;
+    int count;
     t = xl_tag;
     o = xl_opnd;
     if (lk_inflight !== m_valid[t]) fail($sformatf("lk_inflight %b for tag %0d", lk_inflight, t));
@@ -1384,6 +1387,13 @@ module tb #(
         released = !m_op_held[t][o] || (rel_valid && rel_tag == t && rel_opnd == o);
         if (rel_valid && rel_tag == t && rel_opnd == o && m_op_held[t][o]) cov_xl_bypass++;
         if (m_op_frac[t][o] != 0) cov_xl_frac++;
+        // Every group of the register group clear of RAW
+        count = ((WPR << m_op_emul[t][o]) >> m_op_frac[t][o]) > 0 ?
+            (WPR << m_op_emul[t][o]) >> m_op_frac[t][o] : 1;
+        written = !m_drain_hold[t];
+        for (int w = 0; w < count; w++) if (m_writer_open(t, m_op_reg[t][o] * WPR + w)) written = 0;
+        if (lk_written !== written)
+          fail($sformatf("lk_written %b for tag %0d opnd %0d, model %b", lk_written, t, o, written));
         if (lk_released !== released || lk_base != m_op_reg[t][o] ||
             lk_eew != m_op_eew[t][o] || lk_emul != m_op_emul[t][o] || lk_frac != m_op_frac[t][o])
           fail($sformatf(

@@ -265,6 +265,7 @@ module dvr_top #(
   wire lk_xlane;
   wire lk_released;
   wire lk_drop;
+  wire lk_written;
   wire [REG_W-1:0] lk_base;
   wire [2:0] lk_eew;
   wire [EMUL_W-1:0] lk_emul;
@@ -280,7 +281,6 @@ module dvr_top #(
   wire [XL_REQS*BANK_W-1:0] xl_bank;
   wire [XL_REQS*ROW_W-1:0] xl_row;
   wire [TAG_W-1:0] xl_age;
-  wire [XL_REQS-1:0] xl_grant;
   wire [XL_REQS*DLEN-1:0] xl_rd_data;
 
   // LANE 0 TO SCOREBOARD
@@ -330,7 +330,6 @@ module dvr_top #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_grant = lane_rd_grant[NR-1:0];
-  assign xl_grant = lane_xl_grant[XL_REQS-1:0];
   assign resp_valid = lane_resp_valid[NR-1:0];
   assign resp_err = lane_resp_err[NR-1:0];
   assign resp_err_code = lane_resp_err_code[NR*ERR_W-1:0];
@@ -411,6 +410,7 @@ module dvr_top #(
       .lk_xlane(lk_xlane),
       .lk_released(lk_released),
       .lk_drop(lk_drop),
+      .lk_written(lk_written),
       .lk_base(lk_base),
       .lk_eew(lk_eew),
       .lk_emul(lk_emul),
@@ -627,11 +627,11 @@ module dvr_top #(
       .lk_xlane(lk_xlane),
       .lk_released(lk_released),
       .lk_drop(lk_drop),
+      .lk_written(lk_written),
       .lk_base(lk_base),
       .lk_eew(lk_eew),
       .lk_emul(lk_emul),
       .lk_frac(lk_frac),
-      .lk_age(lk_age),
       .raw_tag(raw_tag),
       .raw_word(raw_word),
       .raw_ok(raw_ok),
@@ -639,12 +639,16 @@ module dvr_top #(
       .rel_tag(rel_tag),
       .rel_opnd(rel_opnd),
       .kill_valid(kill_valid),
+      .rd_req(rd_req),
+      .rd_grant(rd_grant),
       .xl_req(xl_req),
       .xl_bank(xl_bank),
       .xl_row(xl_row),
-      .xl_age(xl_age),
-      .xl_grant(xl_grant),
       .xl_rd_data(xl_rd_data)
   );
+
+  // The lanes grant the cross-lane requests ahead of every other and do not
+  // rank them by this age.
+  assign xl_age = lk_age;
 
 endmodule

@@ -430,6 +430,8 @@ lk_inflight           out   1                  lookup for dvr_xlane, same cycle
 lk_xlane              out   1
 lk_released           out   1
 lk_drop               out   1                  tag in this cycle's kill set
+lk_written            out   1                  register group clear of RAW and
+                                               tag not held for the drain
 lk_base               out   REG_W
 lk_eew                out   3
 lk_emul               out   2
@@ -553,6 +555,18 @@ retiring.
 of ``raw_tag``. Unlike the read-port checks they are answered in the same
 cycle and do not take this cycle's closing accepts, so a closing write
 accepted in cycle c clears ``raw_ok`` in c + 1, from ``closed_reg``.
+
+``op_written_reg`` holds a flag per operand, set when no older slot in
+flight has an open group inside the operand's register group. It is
+computed from the next contents that ``dvr_slots`` also exports
+(``closed_next`` and the operand's base, EMUL and fraction codes), so a
+closing write accepted in cycle c sets it in c + 1, as for ``raw_ok``, and
+an operand issued in cycle c has it from c + 1. For every pair of operand
+and older slot, each register of the slot's destination is compared with
+the operand's registers, and the groups of a matching register below the
+operand's count per register are ANDed with the open groups. The flag's
+next state thus follows the write acceptance by an AND-OR over
+NSLOT x NGRP groups.
 
 The reservation bound is a seven-entry table, one per EMUL of 1, 2, 4 and
 8 and of 1/2, 1/4 and 1/8, built at elaboration by a constant function over

@@ -419,9 +419,9 @@ value is there:
 - A read of a row with a restore pending waits until the restore is written.
 
 An eligible read is granted within 2 x NR cycles. A dependent read is granted
-in the cycle of its producer's acceptance pulse, unless a request
-of an older instruction, or one that has waited NR cycles, wins its bank that
-cycle. A bank read slot also serves the undo log's save of a queued write,
+in the cycle of its producer's acceptance pulse, unless a cross-lane
+request, a request of an older instruction, or one that has waited NR cycles,
+wins its bank that cycle. A bank read slot also serves the undo log's save of a queued write,
 which ranks by its tag's age like a read, is never urgent and loses every
 tie, so it can take the bank from a younger read that has not waited NR
 cycles. The read of a killed tag that was granted before the kill still
@@ -579,13 +579,21 @@ is the held group or the one below it, or is the one above it and the window
 needs G alone. Any window, near or far, is taken at one per cycle, so a
 slide stream in either direction and a gather at random indices both run at
 one window per cycle. ``s_xl_ready`` is high, out of reset, when the stage can
-take a request, no read-port request has waited NR cycles, and:
+take a request, no read-port request of the lane has waited long enough that
+the window's grants could push it past its bound, and:
 
 - for a near window, its new group (if it needs one) is clear of RAW, as a
   read port's next group would be;
 - for any other window, every group of the operand's register group is clear
   of RAW;
 - for a request refused with an error, always.
+
+The wait limit depends on the banks the window may need. A request that reads
+no bank is not taken while a read-port request has waited NR cycles, a near
+window with a new group while one has waited NR - 1 cycles, and any other
+window while one has waited NR - 2 cycles, because it may turn out to need
+two grants in one bank. The read ports' 2 x NR bound thus holds with the
+cross-lane port at full rate.
 
 A window whose two new groups lie in one bank takes consecutive grants, so
 the stage takes no request in the cycle after it.
@@ -638,9 +646,10 @@ Requests that meet
   which the writer keeps by using one port.
 - Two writes to one bank in one cycle: one is accepted, oldest instruction
   first, then lower port number, then the load transfer buffer.
-- Two reads of one bank in one cycle: one is granted, first a request that
-  has waited NR cycles (longest wait first), then the oldest instruction,
-  then the lower port number, then a save of the undo log.
+- Two reads of one bank in one cycle: one is granted, first the cross-lane
+  port's request, then a request that has waited NR cycles (longest wait
+  first), then the oldest instruction, then the lower port number, then a
+  save of the undo log.
 - Two read requests of one operand and group in one cycle: they need the
   same bank, so the lower port is granted first and the other request is
   refused with ERR_ORDER once the pointer has moved. A requester reads an

@@ -174,15 +174,16 @@ module dvr_lane #(
   wire [BANKS*LANE_BYTES-1:0] byp_be;
 
   // SAVES AND RESTORES
-  // The undo log sees only the saves that won their bank, and save_win
-  // implies save_req
+  // The undo log picks one save per sub-log from flops, and the read
+  // arbiter's save_win is the grant, so no read request reaches the log's
+  // logic ahead of its read stage.
   wire [BANKS-1:0] save_req;
   wire [BANKS*TAG_W-1:0] save_tag;
   wire [BANKS*ROW_W-1:0] save_row;
   wire [BANKS*GRP_W-1:0] save_group;
   wire [BANKS*TAG_W-1:0] save_age;
+  wire [BANKS-1:0] save_pick;
   wire [BANKS-1:0] save_win;
-  wire [BANKS-1:0] save_grant;
   wire [BANKS-1:0] restore_valid;
   wire [BANKS*ROW_W-1:0] restore_row;
   wire [BANKS*LANE_BITS-1:0] restore_data;
@@ -195,6 +196,39 @@ module dvr_lane #(
   wire undo_reserve_over;
   wire undo_perf_stall;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // KILL AND COMMIT REGISTERS
+  // The commands cross the block from the scoreboard's flops and are
+  // registered again here before they fan out to the queues, the buffer and
+  // the log. The lane thus acts on a kill two cycles after its handshake.
+  // A write or save of a killed tag that reaches a bank or the log in
+  // between is undone by the log like any other.
+  reg cmt_valid_reg;
+  reg [TAG_W-1:0] cmt_tag_reg;
+  reg kill_valid_reg;
+  reg [TAG_W-1:0] kill_tag_reg;
+  reg kill_fault_reg;
+  reg [NSLOT-1:0] kill_set_reg;
+  reg [GRP_W-1:0] kill_group_reg;
+  reg [LANE_BYTES-1:0] kill_be_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmt_valid_reg  <= 1'b0;
+      kill_valid_reg <= 1'b0;
+      kill_fault_reg <= 1'b0;
+      kill_set_reg   <= {NSLOT{1'b0}};
+    end else begin
+      cmt_valid_reg  <= cmt_valid;
+      kill_valid_reg <= kill_valid;
+      kill_fault_reg <= kill_fault;
+      kill_set_reg   <= kill_set;
+    end
+    cmt_tag_reg <= cmt_tag;
+    kill_tag_reg <= kill_tag;
+    kill_group_reg <= kill_group;
+    kill_be_reg <= kill_be;
+  end
 
   // READ ARBITER
   dvr_rdarb #(
@@ -222,7 +256,7 @@ module dvr_lane #(
       .xl_age(xl_age),
       .xl_grant(xl_grant),
       .xl_rd_data(xl_rd_data),
-      .save_req(save_req),
+      .save_req(save_pick),
       .save_row(save_row),
       .save_age(save_age),
       .save_win(save_win),
@@ -287,20 +321,20 @@ module dvr_lane #(
       .wr_save(wr_save),
       .wr_group(wr_group),
       .ld_save(ld_save),
-      .cmt_valid(cmt_valid),
-      .cmt_tag(cmt_tag),
-      .kill_valid(kill_valid),
-      .kill_tag(kill_tag),
-      .kill_fault(kill_fault),
-      .kill_set(kill_set),
-      .kill_group(kill_group),
-      .kill_be(kill_be),
+      .cmt_valid(cmt_valid_reg),
+      .cmt_tag(cmt_tag_reg),
+      .kill_valid(kill_valid_reg),
+      .kill_tag(kill_tag_reg),
+      .kill_fault(kill_fault_reg),
+      .kill_set(kill_set_reg),
+      .kill_group(kill_group_reg),
+      .kill_be(kill_be_reg),
       .save_req(save_req),
       .save_tag(save_tag),
       .save_row(save_row),
       .save_group(save_group),
       .save_age(save_age),
-      .save_grant(save_grant),
+      .save_grant(save_win),
       .restore_valid(restore_valid),
       .restore_row(restore_row),
       .restore_data(restore_data),
@@ -328,22 +362,23 @@ module dvr_lane #(
       .reserve_room(reserve_room),
       .reserve_fit(undo_reserve_fit),
       .reserve_over(undo_reserve_over),
-      .cmt_valid(cmt_valid),
-      .cmt_tag(cmt_tag),
-      .kill_valid(kill_valid),
-      .kill_tag(kill_tag),
-      .kill_fault(kill_fault),
-      .kill_set(kill_set),
-      .kill_group(kill_group),
-      .kill_be(kill_be),
+      .cmt_valid(cmt_valid_reg),
+      .cmt_tag(cmt_tag_reg),
+      .kill_valid(kill_valid_reg),
+      .kill_tag(kill_tag_reg),
+      .kill_fault(kill_fault_reg),
+      .kill_set(kill_set_reg),
+      .kill_group(kill_group_reg),
+      .kill_be(kill_be_reg),
       .rb_busy(rb_busy),
       .rb_done(rb_done),
       .drain_busy(drain_busy),
-      .save_req(save_win),
+      .save_req(save_req),
       .save_tag(save_tag),
       .save_row(save_row),
       .save_group(save_group),
-      .save_grant(save_grant),
+      .save_pick(save_pick),
+      .save_win(save_win),
       .save_data(bank_rd_data),
       .restore_valid(restore_valid),
       .restore_row(restore_row),

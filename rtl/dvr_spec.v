@@ -104,6 +104,8 @@ module dvr_spec #(
   localparam [UNDO_CNT_W-1:0] COUNT_ONE = 1;
   localparam integer SUB_TOP = NSUB - 1;
   localparam [BANK_W-1:0] SUB_MASK = SUB_TOP[BANK_W-1:0];
+  localparam integer RB_W = $clog2(RB_LATENCY + 1);
+  localparam [RB_W-1:0] RB_START = RB_LATENCY[RB_W-1:0];
 
   // RESERVATION BOUND
   // Bank of word a of register r, as the bank map gives it
@@ -273,6 +275,7 @@ module dvr_spec #(
 
   // REGISTERS
   reg kill_valid_reg;
+  reg [RB_W-1:0] rb_count_reg;  // cycles to rollback done
   reg kill_fault_reg;
   reg [NSLOT-1:0] kill_set_reg;
   reg [TAG_W-1:0] kill_tag_reg;  // also the rollback tag until the next kill
@@ -336,8 +339,14 @@ module dvr_spec #(
     end
   end
 
+  // ROLLBACK WINDOW
+  // Rollback done comes a fixed RB_LATENCY cycles after the kill reaches the
+  // lanes, so the scoreboard counts the window itself. The write hold then
+  // comes from local flops instead of the lanes' rollback state.
+  wire rb_window = kill_valid_reg | (rb_count_reg != {RB_W{1'b0}});
+
   wire undo_dest = s_iss_spec & s_iss_vd_en;
-  wire iss_clear = rst_n & ~s_kill_valid & ~valid_reg[expected_reg] & ~kill_valid_reg & ~rb_busy &
+  wire iss_clear = rst_n & ~s_kill_valid & ~valid_reg[expected_reg] & ~rb_window & ~rb_busy &
       ~tag_held[expected_reg] & ~tag_busy[expected_reg];
   wire iss_room = ~undo_dest | room_ok[emul_index];
 
@@ -419,7 +428,7 @@ module dvr_spec #(
   wire kill_fire = s_kill_valid & s_kill_ready;
   wire iss_fire = s_iss_valid & s_iss_ready;
 
-  assign s_kill_ready = rst_n & ~kill_valid_reg & ~rb_busy & ~drain_busy;
+  assign s_kill_ready = rst_n & ~rb_window & ~rb_busy & ~drain_busy;
   assign kill_take = kill_fire & kill_known & (~s_kill_fault | (fault_oldest & fault_index));
   assign kill_err = kill_fire & ~kill_take;
   assign kill_free = {NSLOT{kill_take}} & valid_reg & ~kill_older;
@@ -498,6 +507,7 @@ module dvr_spec #(
   always @(posedge clk) begin
     if (!rst_n) begin
       kill_valid_reg <= 1'b0;
+      rb_count_reg <= {RB_W{1'b0}};
       kill_fault_reg <= 1'b0;
       kill_set_reg <= {NSLOT{1'b0}};
       cmt_valid_reg <= 1'b0;
@@ -506,6 +516,11 @@ module dvr_spec #(
       drain_hold_reg <= {NSLOT{1'b0}};
     end else begin
       kill_valid_reg <= kill_take;
+      if (kill_valid_reg) begin
+        rb_count_reg <= RB_START;
+      end else if (rb_count_reg != {RB_W{1'b0}}) begin
+        rb_count_reg <= rb_count_reg - 1'b1;
+      end
       kill_fault_reg <= kill_take & s_kill_fault;
       kill_set_reg <= kill_free;
       cmt_valid_reg <= cmt_ok;
@@ -533,7 +548,7 @@ module dvr_spec #(
   end
 
   // OUTPUTS
-  assign write_hold = kill_valid_reg | rb_busy | rb_done;
+  assign write_hold = rb_window;
   assign drain_hold = drain_hold_reg;
   assign cmt_valid = cmt_valid_reg;
   assign cmt_tag = cmt_tag_reg;

@@ -36,7 +36,8 @@ module dvr_undo #(
     save_tag,
     save_row,
     save_group,
-    save_grant,
+    save_pick,
+    save_win,
     save_data,
     restore_valid,
     restore_row,
@@ -59,11 +60,9 @@ module dvr_undo #(
   // A one-entry sub-log still has a 1-bit RAM address, so its RAM gets two
   // rows to keep every address inside the array. The second row is unused.
   localparam integer RAM_DEPTH = (SUB_DEPTH > 1) ? SUB_DEPTH : 2;
-  localparam integer SUM_W = UNDO_CNT_W + 4;  // entries, eight reservations and a landing
-  localparam integer RB_W = $clog2(RB_LATENCY + 1);
+  localparam integer SUM_W = UNDO_CNT_W + 4;  // entries and eight reservations
   localparam [UNDO_CNT_W-1:0] SUB_FULL = SUB_DEPTH[UNDO_CNT_W-1:0];
   localparam [SUM_W-1:0] SUB_FULL_SUM = SUB_DEPTH[SUM_W-1:0];
-  localparam [RB_W-1:0] RB_START = RB_LATENCY[RB_W-1:0];
   localparam [LANE_BYTES-1:0] ALL_BYTES = {LANE_BYTES{1'b1}};
 
   input wire clk;
@@ -96,7 +95,8 @@ module dvr_undo #(
   input wire [BANKS*TAG_W-1:0] save_tag;
   input wire [BANKS*ROW_W-1:0] save_row;
   input wire [BANKS*GRP_W-1:0] save_group;
-  output reg [BANKS-1:0] save_grant;
+  output reg [BANKS-1:0] save_pick;  // to the read arbiter
+  input wire [BANKS-1:0] save_win;  // the picked save won its bank's read slot
   input wire [BANKS*WORD_BITS-1:0] save_data;
 
   // RESTORES
@@ -136,7 +136,7 @@ module dvr_undo #(
   reg [NSUB*UNDO_CNT_W-1:0] room_next;
 
   // SAVES ON THEIR WAY
-  // A save is granted in one cycle, reads its bank in the next while the
+  // A save wins its bank in one cycle, reads the bank in the next while the
   // queue head writes, and lands one cycle later.
   reg [NSUB-1:0] read_valid_reg;
   reg [NSUB-1:0] read_valid_next;
@@ -150,10 +150,6 @@ module dvr_undo #(
   reg [NSUB*GRP_W-1:0] read_group_next;
   reg [NSUB-1:0] land_valid_reg;
   reg [NSUB-1:0] land_valid_next;
-  reg [NSUB-1:0] land_kill_reg;  // rolled back while its bank was read
-  reg [NSUB-1:0] land_kill_next;
-  reg [NSUB-1:0] land_part_reg;
-  reg [NSUB-1:0] land_part_next;
   reg [NSUB*TAG_W-1:0] land_tag_reg;
   reg [NSUB*TAG_W-1:0] land_tag_next;
   reg [NSUB*SHARE_W-1:0] land_share_reg;
@@ -166,8 +162,7 @@ module dvr_undo #(
   reg [NSUB*SHARE_W-1:0] turn_next;
 
   // ROLLBACK AND DRAIN
-  reg [RB_W-1:0] rb_count_reg;
-  reg [RB_W-1:0] rb_count_next;
+  reg rb_done_reg;
   reg [TAG_W-1:0] kill_tag_reg;
   reg [LANE_BYTES-1:0] kill_be_reg;
   reg [NSUB-1:0] out_valid_reg;  // restore read from the RAM, offered to the bank
@@ -200,8 +195,10 @@ module dvr_undo #(
   end
 
   // LANDING
-  // A save lands two cycles after its grant, with the bank's old word, in
-  // the lowest free entry of its sub-log.
+  // A save lands two cycles after it wins its bank, with the bank's old
+  // word, in the lowest free entry of its sub-log. One that lands in the
+  // kill cycle of its tag read the bank in the cycle its write went in, so
+  // it turns restore-pending.
   reg [NSUB-1:0] land_live;
   reg [NSUB-1:0] land_pend;
   reg [NSUB-1:0] land_part;
@@ -226,11 +223,9 @@ module dvr_undo #(
       killed = kill_valid & kill_set[tag];
       faulting = kill_fault & (tag == kill_tag);
 
-      land_pend[s] = land_valid_reg[s] &
-          (land_kill_reg[s] | (killed & ~(faulting & (group < kill_group))));
-      land_live[s] = land_valid_reg[s] & ~land_kill_reg[s] & ~killed & open_reg[tag] &
-          ~(cmt_valid & (cmt_tag == tag));
-      land_part[s] = land_kill_reg[s] ? land_part_reg[s] : faulting & (group == kill_group);
+      land_pend[s] = land_valid_reg[s] & killed & ~(faulting & (group < kill_group));
+      land_live[s] = land_valid_reg[s] & ~killed & open_reg[tag] & ~(cmt_valid & (cmt_tag == tag));
+      land_part[s] = faulting & (group == kill_group);
 
       land_room[s] = 1'b0;
       for (i = SUB_DEPTH - 1; i >= 0; i = i - 1) begin
@@ -338,7 +333,7 @@ module dvr_undo #(
     reg [SUM_W-1:0] used;
     reg [UNDO_CNT_W-1:0] left;
     for (s = 0; s < NSUB; s = s + 1) begin
-      used = {{(SUM_W - 1) {1'b0}}, land_valid_reg[s] & land_kill_reg[s]};
+      used = {SUM_W{1'b0}};
       for (i = 0; i < SUB_DEPTH; i = i + 1) begin
         used = used + {{(SUM_W - 1) {1'b0}}, live_reg[s*SUB_DEPTH+i] | pend_reg[s*SUB_DEPTH+i]};
       end
@@ -444,20 +439,24 @@ module dvr_undo #(
 
   // DRAIN SELECT
   // From rollback done on, each sub-log reads its youngest pending entry
-  // from the RAM whenever its output stage is empty or being taken.
+  // from the RAM whenever its output stage is empty or being taken. It
+  // skips a cycle in which a save of the entry's bank wins, because that
+  // save has the bank's write in the next cycle for its queue head.
   reg [NSUB-1:0] drain_read;
   reg [NSUB*ENTRY_W-1:0] drain_entry;
-  wire drain_go = (rb_count_reg == {RB_W{1'b0}}) | rb_done;
 
   always @* begin : c_drain
     integer s;
     integer i;
     integer e;
     integer r;
+    integer h;
     reg [SUB_DEPTH-1:0] candidate;
     reg [NSLOT-1:0] rank_seen;
     reg [TAG_W-1:0] top;
+    reg [SHARE_W-1:0] share;
     reg found;
+    reg skip;
     drain_entry = {NSUB * ENTRY_W{1'b0}};
     for (s = 0; s < NSUB; s = s + 1) begin
       rank_seen = {NSLOT{1'b0}};
@@ -478,14 +477,24 @@ module dvr_undo #(
       end
 
       found = 1'b0;
+      share = {SHARE_W{1'b0}};
       for (i = SUB_DEPTH - 1; i >= 0; i = i - 1) begin
-        if (candidate[i] && entry_rank[(s*SUB_DEPTH+i)*TAG_W+:TAG_W] == top) begin
+        e = s * SUB_DEPTH + i;
+        if (candidate[i] && entry_rank[e*TAG_W+:TAG_W] == top) begin
           found = 1'b1;
           drain_entry[s*ENTRY_W+:ENTRY_W] = i[ENTRY_W-1:0];
+          share = entry_share_reg[e*SHARE_W+:SHARE_W];
         end
       end
 
-      drain_read[s] = rst_n & drain_go & found & (~out_valid_reg[s] | restore_take[s]);
+      skip = 1'b0;
+      for (h = 0; h < SHARE; h = h + 1) begin
+        if (save_win[(h<<SUB_W)+s] && share == h[SHARE_W-1:0]) begin
+          skip = 1'b1;
+        end
+      end
+
+      drain_read[s] = rst_n & found & ~skip & (~out_valid_reg[s] | restore_take[s]);
       out_valid_next[s] = drain_read[s] | (out_valid_reg[s] & ~restore_take[s]);
       if (drain_read[s]) begin
         out_entry_next[s*ENTRY_W+:ENTRY_W] = drain_entry[s*ENTRY_W+:ENTRY_W];
@@ -496,9 +505,8 @@ module dvr_undo #(
   end
 
   // PENDING ROWS
-  // A pending entry, or a rolled-back save on its way, holds its row
-  // against saves. Reads never meet such a row, so no lookup is offered
-  // to them.
+  // A pending entry holds its row against saves. Reads never meet such a
+  // row, so no lookup is offered to them.
   reg [BANKS-1:0] save_pend;
 
   always @* begin : c_pending
@@ -518,56 +526,50 @@ module dvr_undo #(
           save_pend[b] = 1'b1;
         end
       end
-      if (land_valid_reg[s] && land_kill_reg[s] && land_share_reg[s*SHARE_W+:SHARE_W] == share &&
-          land_row_reg[s*ROW_W+:ROW_W] == save_row[b*ROW_W+:ROW_W]) begin
-        save_pend[b] = 1'b1;
-      end
     end
   end
 
-  // SAVE GRANT
-  // One save per sub-log and cycle. Banks that share a sub-log take turns.
-  // A bank whose restore is offered takes no save, since the restore goes
-  // ahead of its queue head, and a tag rolled back in this cycle takes none,
-  // so every rolled-back save has landed RB_LATENCY cycles later.
+  // SAVE PICK
+  // One save per sub-log and cycle, from flops only. Banks that share a
+  // sub-log take turns, and the turn moves on whether or not the pick wins
+  // its bank. A tag rolled back in this cycle takes none. The
+  // read arbiter then decides whether the pick wins its bank's read slot.
   reg [BANKS-1:0] save_ok;
 
-  always @* begin : c_grant
+  always @* begin : c_pick
     integer b;
     integer c;
     integer s;
     reg [SHARE_W-1:0] distance_b;
     reg [SHARE_W-1:0] distance_c;
     for (b = 0; b < BANKS; b = b + 1) begin
-      save_ok[b] = save_req[b] & ~save_pend[b] & ~restore_offer[b] &
-          ~(kill_valid & kill_set[save_tag[b*TAG_W+:TAG_W]]);
+      save_ok[b] = save_req[b] & ~save_pend[b] & ~(kill_valid & kill_set[save_tag[b*TAG_W+:TAG_W]]);
     end
 
     for (b = 0; b < BANKS; b = b + 1) begin
       s = b & (NSUB - 1);
       distance_b = b[SUB_W+:SHARE_W] - turn_reg[s*SHARE_W+:SHARE_W];
-      save_grant[b] = rst_n & save_ok[b];
+      save_pick[b] = rst_n & save_ok[b];
       for (c = 0; c < BANKS; c = c + 1) begin
         distance_c = c[SUB_W+:SHARE_W] - turn_reg[s*SHARE_W+:SHARE_W];
         if (c != b && (c & (NSUB - 1)) == s && save_ok[c] && distance_c < distance_b) begin
-          save_grant[b] = 1'b0;
+          save_pick[b] = 1'b0;
         end
       end
     end
   end
 
   // SAVE PIPELINE
-  // A save whose tag is rolled back while its bank is read is marked as it
-  // moves on, and a faulting tag's save of a group below the fault group is
-  // dropped there.
+  // The read stage takes the picked save's fields whether or not it won, so
+  // only the valid bit waits for the read arbiter. A save whose tag is
+  // rolled back while its bank is read is dropped, since its queue head
+  // is dropped or trimmed in the same cycle and writes no byte it would
+  // restore.
   always @* begin : c_save
     integer s;
     integer h;
     integer b;
     reg [TAG_W-1:0] tag;
-    reg [GRP_W-1:0] group;
-    reg killed;
-    reg faulting;
     read_valid_next = {NSUB{1'b0}};
     read_tag_next = {NSUB * TAG_W{1'b0}};
     read_share_next = {NSUB * SHARE_W{1'b0}};
@@ -577,8 +579,7 @@ module dvr_undo #(
     for (s = 0; s < NSUB; s = s + 1) begin
       for (h = 0; h < SHARE; h = h + 1) begin
         b = (h << SUB_W) + s;
-        if (save_grant[b]) begin
-          read_valid_next[s] = 1'b1;
+        if (save_pick[b]) begin
           read_tag_next[s*TAG_W+:TAG_W] = save_tag[b*TAG_W+:TAG_W];
           read_share_next[s*SHARE_W+:SHARE_W] = h[SHARE_W-1:0];
           read_row_next[s*ROW_W+:ROW_W] = save_row[b*ROW_W+:ROW_W];
@@ -587,15 +588,13 @@ module dvr_undo #(
             turn_next[s*SHARE_W+:SHARE_W] = h[SHARE_W-1:0] + 1'b1;
           end
         end
+        if (save_win[b]) begin
+          read_valid_next[s] = 1'b1;
+        end
       end
 
       tag = read_tag_reg[s*TAG_W+:TAG_W];
-      group = read_group_reg[s*GRP_W+:GRP_W];
-      killed = kill_valid & kill_set[tag];
-      faulting = kill_fault & (tag == kill_tag);
-      land_valid_next[s] = read_valid_reg[s] & ~(killed & faulting & (group < kill_group));
-      land_kill_next[s] = read_valid_reg[s] & killed & ~(faulting & (group < kill_group));
-      land_part_next[s] = faulting & (group == kill_group);
+      land_valid_next[s] = read_valid_reg[s] & ~(kill_valid & kill_set[tag]);
     end
     land_tag_next   = read_tag_reg;
     land_share_next = read_share_reg;
@@ -604,21 +603,12 @@ module dvr_undo #(
   end
 
   // ROLLBACK
-  // Rollback done waits for the save granted in the cycle before the kill
-  // to land.
-  always @* begin : c_rollback
-    if (kill_valid) begin
-      rb_count_next = RB_START;
-    end else if (rb_count_reg != {RB_W{1'b0}}) begin
-      rb_count_next = rb_count_reg - 1'b1;
-    end else begin
-      rb_count_next = rb_count_reg;
-    end
-  end
-
-  assign rb_busy = rb_count_reg != {RB_W{1'b0}};
-  assign rb_done = rst_n & (rb_count_reg == {{(RB_W - 1) {1'b0}}, 1'b1});
-  assign drain_busy = (|pend_reg) | (|(land_valid_reg & land_kill_reg));
+  // Every save that read its bank before the kill has landed by the cycle
+  // after it, so rollback done follows one cycle later and the drain may
+  // start then.
+  assign rb_busy = kill_valid | rb_done_reg;
+  assign rb_done = rst_n & rb_done_reg;
+  assign drain_busy = |pend_reg;
 
   // TAGS HELD
   // A pending entry does not hold its tag. Its rank was fixed at the kill,
@@ -676,10 +666,8 @@ module dvr_undo #(
       room_reg <= {NSUB{SUB_FULL}};
       read_valid_reg <= {NSUB{1'b0}};
       land_valid_reg <= {NSUB{1'b0}};
-      land_kill_reg <= {NSUB{1'b0}};
-      land_part_reg <= {NSUB{1'b0}};
       turn_reg <= {NSUB * SHARE_W{1'b0}};
-      rb_count_reg <= {RB_W{1'b0}};
+      rb_done_reg <= 1'b0;
       out_valid_reg <= {NSUB{1'b0}};
       out_entry_reg <= {NSUB * ENTRY_W{1'b0}};
     end else begin
@@ -691,10 +679,8 @@ module dvr_undo #(
       room_reg <= room_next;
       read_valid_reg <= read_valid_next;
       land_valid_reg <= land_valid_next;
-      land_kill_reg <= land_kill_next;
-      land_part_reg <= land_part_next;
       turn_reg <= turn_next;
-      rb_count_reg <= rb_count_next;
+      rb_done_reg <= kill_valid;
       out_valid_reg <= out_valid_next;
       out_entry_reg <= out_entry_next;
     end

@@ -276,6 +276,11 @@ module dvr_wrbuf #(
   end
 
   // TAG ORDER
+  // The order of the buffer's tags comes from the previous cycle's head, so
+  // the head tag reaches the bank pick only through the nominee's rank. A
+  // tag held in the buffer was in flight in that cycle, and the order of
+  // such tags does not change when the head moves on.
+  reg [TAG_W-1:0] head_last_reg;
   reg [NSLOT*NSLOT-1:0] tag_older;  // bit s*NSLOT+t: tag s older than tag t
 
   always @* begin : c_tag_order
@@ -285,10 +290,18 @@ module dvr_wrbuf #(
     reg [TAG_W-1:0] rank_t;
     for (s = 0; s < NSLOT; s = s + 1) begin
       for (t = 0; t < NSLOT; t = t + 1) begin
-        rank_s = s[TAG_W-1:0] - head_tag;
-        rank_t = t[TAG_W-1:0] - head_tag;
+        rank_s = s[TAG_W-1:0] - head_last_reg;
+        rank_t = t[TAG_W-1:0] - head_last_reg;
         tag_older[s*NSLOT+t] = rank_s < rank_t;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_last_reg <= {TAG_W{1'b0}};
+    end else begin
+      head_last_reg <= head_tag;
     end
   end
 
@@ -313,7 +326,6 @@ module dvr_wrbuf #(
     reg [NSLOT-1:0] present;
     reg [NSLOT-1:0] oldest;
     reg [TB_DEPTH-1:0] cand;
-    reg [TAG_W-1:0] rank;
     for (b = 0; b < BANKS; b = b + 1) begin
       for (i = 0; i < TB_DEPTH; i = i + 1) begin
         at_bank[i] = tb_eligible[i] && tb_bank_reg[i*BANK_W+:BANK_W] == b[BANK_W-1:0];
@@ -349,12 +361,6 @@ module dvr_wrbuf #(
       end
 
       tb_nom_valid[b] = |at_bank;
-      tb_nom_age[b*TAG_W+:TAG_W] = {TAG_W{1'b0}};
-      for (t = 0; t < NSLOT; t = t + 1) begin
-        rank = t[TAG_W-1:0] - head_tag;
-        tb_nom_age[b*TAG_W+:TAG_W] = tb_nom_age[b*TAG_W+:TAG_W] | ({TAG_W{oldest[t]}} & rank);
-      end
-
       tb_nom_tag[b*TAG_W+:TAG_W] = {TAG_W{1'b0}};
       tb_nom_group[b*GRP_W+:GRP_W] = {GRP_W{1'b0}};
       tb_nom_save[b] = 1'b0;
@@ -374,6 +380,7 @@ module dvr_wrbuf #(
               tb_data_reg[i*WORD_BITS+:WORD_BITS];
         end
       end
+      tb_nom_age[b*TAG_W+:TAG_W] = tb_nom_tag[b*TAG_W+:TAG_W] - head_tag;
     end
   end
 
@@ -475,10 +482,13 @@ module dvr_wrbuf #(
   end
 
   // QUEUE HEAD
-  // A head whose write needs a save asks for it and writes in the cycle
-  // after the grant, when the save reads the old word. A restore offered by
-  // the undo log writes ahead of the head, except in a granted head's write
-  // cycle. A dropped head leaves without a write.
+  // A head whose write needs a save writes in the cycle after its save is
+  // granted, when the save reads the old word. The save is asked for by the
+  // entry that will be the head in the next cycle, the one behind a head
+  // that leaves now, so a run of such writes goes at one per cycle. A
+  // restore offered by the undo log writes ahead of the head, and the log
+  // never offers one in a granted head's write cycle. A dropped head leaves
+  // without a write.
   reg [BANKS*WQ_IDX_W-1:0] wq_head;
   reg [BANKS*WQ_IDX_W-1:0] wq_tail;
   reg [BANKS-1:0] wq_pop;
@@ -488,27 +498,32 @@ module dvr_wrbuf #(
   generate
     for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_queue
       localparam [BANK_W-1:0] BANK = gb;
-      wire [WQ_IDX_W-1:0] head = wq_head[gb*WQ_IDX_W+:WQ_IDX_W];
-      wire [TAG_W-1:0] head_tag_field = wq_tag_reg[head*TAG_W+:TAG_W];
+      wire [WQ_PTR_W-1:0] rd_ptr = wq_rd_ptr_reg[gb*WQ_PTR_W+:WQ_PTR_W];
+      wire [WQ_IDX_W-1:0] head = {BANK, rd_ptr};
+      wire [WQ_IDX_W-1:0] behind = {BANK, rd_ptr + 1'b1};
       wire filled = |wq_count_reg[gb*WQ_CNT_W+:WQ_CNT_W];
       wire head_valid = filled & wq_valid_reg[head];
       wire head_hold = wq_save_reg[head] & ~wq_granted_reg[gb];
       wire restore_take = restore_valid[gb] & ~wq_granted_reg[gb];
       wire head_write = head_valid & ~wq_drop[head] & ~head_hold & ~restore_take;
+      wire head_leave = filled & (~wq_valid_reg[head] | wq_drop[head] | head_write);
+      wire [WQ_IDX_W-1:0] next = head_leave ? behind : head;
+      wire [TAG_W-1:0] next_tag = wq_tag_reg[next*TAG_W+:TAG_W];
 
       always @* begin
-        wq_head[gb*WQ_IDX_W+:WQ_IDX_W] = {BANK, wq_rd_ptr_reg[gb*WQ_PTR_W+:WQ_PTR_W]};
+        wq_head[gb*WQ_IDX_W+:WQ_IDX_W] = head;
         wq_tail[gb*WQ_IDX_W+:WQ_IDX_W] = {BANK, wq_wr_ptr_reg[gb*WQ_PTR_W+:WQ_PTR_W]};
-        wq_pop[gb] = filled & (~wq_valid_reg[head] | wq_drop[head] | head_write);
+        wq_pop[gb] = head_leave;
         wq_push_go[gb] = wq_push[gb] & ~push_drop[gb];
         restore_ready[gb] = ~wq_granted_reg[gb];
 
-        save_req[gb] = rst_n & head_valid & head_hold & ~restore_valid[gb] &
-            ~(kill_valid & kill_set[head_tag_field]);
-        save_tag[gb*TAG_W+:TAG_W] = head_tag_field;
-        save_row[gb*ROW_W+:ROW_W] = wq_row_reg[head];
-        save_group[gb*GRP_W+:GRP_W] = wq_group_reg[head*GRP_W+:GRP_W];
-        save_age[gb*TAG_W+:TAG_W] = head_tag_field - head_tag;
+        // An empty slot behind the head is never valid
+        save_req[gb] = rst_n & wq_valid_reg[next] & wq_save_reg[next] & ~wq_drop[next] &
+            ~wq_unsave[next];
+        save_tag[gb*TAG_W+:TAG_W] = next_tag;
+        save_row[gb*ROW_W+:ROW_W] = wq_row_reg[next];
+        save_group[gb*GRP_W+:GRP_W] = wq_group_reg[next*GRP_W+:GRP_W];
+        save_age[gb*TAG_W+:TAG_W] = next_tag - head_tag;
 
         bank_wr_en[gb] = rst_n & (restore_take | head_write);
         if (restore_take) begin

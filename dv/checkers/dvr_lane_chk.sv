@@ -27,10 +27,10 @@ module dvr_lane_chk #(
     bank_rd_row,
     bank_wr_en,
     bank_wr_row,
-    kill_valid,
+    kill_valid_reg,
     save_req,
-    save_win,
-    save_grant
+    save_pick,
+    save_win
 );
   `include "dvr_defs.vh"
 
@@ -54,10 +54,10 @@ module dvr_lane_chk #(
   input logic [BANKS*ROW_W-1:0] bank_rd_row;
   input logic [BANKS-1:0] bank_wr_en;
   input logic [BANKS*ROW_W-1:0] bank_wr_row;
-  input logic kill_valid;
+  input logic kill_valid_reg;
   input logic [BANKS-1:0] save_req;
+  input logic [BANKS-1:0] save_pick;
   input logic [BANKS-1:0] save_win;
-  input logic [BANKS-1:0] save_grant;
 
   // BANK ROWS
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -82,15 +82,16 @@ module dvr_lane_chk #(
     a_wr_one_per_bank :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(wr_hit));
 
-    // A granted save reads the row its head writes in the next cycle, so the
-    // read returns the old word. Only a kill in that cycle blocks the write.
+    // A save that wins its bank reads the row its head writes in the next
+    // cycle, so the read returns the old word. Only a kill reaching the lane
+    // in that cycle blocks the write.
     a_save_won_bank :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_grant[b] |-> save_req[b] && save_win[b]);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_win[b] |-> save_pick[b] && save_req[b]);
     a_save_read_with_write :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        save_grant[b] |=> bank_rd_en[b] &&
+        save_win[b] |=> bank_rd_en[b] &&
         bank_rd_row[b*ROW_W+:ROW_W] == bank_wr_row[b*ROW_W+:ROW_W] &&
-        (bank_wr_en[b] || kill_valid));
+        (bank_wr_en[b] || kill_valid_reg));
   end
 
   // GRANTS AND ACCEPTS

@@ -24,7 +24,8 @@ module dvr_undo_chk #(
     save_tag,
     save_row,
     save_group,
-    save_grant,
+    save_pick,
+    save_win,
     restore_valid,
     restore_row,
     restore_data,
@@ -44,7 +45,6 @@ module dvr_undo_chk #(
     read_tag_reg,
     read_group_reg,
     land_valid_reg,
-    land_kill_reg,
     land_tag_reg,
     land_group_reg,
     land_live,
@@ -63,6 +63,8 @@ module dvr_undo_chk #(
   localparam int SHARE_W = (SHARE > 1) ? $clog2(SHARE) : 1;
   localparam int ENTRY_W = (SUB_DEPTH > 1) ? $clog2(SUB_DEPTH) : 1;
   localparam int RB_SLACK = 6;
+  localparam int KILL_DELAY = 2;  // kill handshake to the log's kill_valid
+  localparam int RB_FROM_KILL = RB_LATENCY + 1;  // kill handshake to rollback done
 
   input logic clk;
   input logic rst_n;
@@ -80,7 +82,8 @@ module dvr_undo_chk #(
   input logic [BANKS*TAG_W-1:0] save_tag;
   input logic [BANKS*ROW_W-1:0] save_row;
   input logic [BANKS*GRP_W-1:0] save_group;
-  input logic [BANKS-1:0] save_grant;
+  input logic [BANKS-1:0] save_pick;
+  input logic [BANKS-1:0] save_win;
   input logic [BANKS-1:0] restore_valid;
   input logic [BANKS*ROW_W-1:0] restore_row;
   input logic [BANKS*WORD_BITS-1:0] restore_data;
@@ -100,7 +103,6 @@ module dvr_undo_chk #(
   input logic [NSUB*TAG_W-1:0] read_tag_reg;
   input logic [NSUB*GRP_W-1:0] read_group_reg;
   input logic [NSUB-1:0] land_valid_reg;
-  input logic [NSUB-1:0] land_kill_reg;
   input logic [NSUB*TAG_W-1:0] land_tag_reg;
   input logic [NSUB*GRP_W-1:0] land_group_reg;
   input logic [NSUB-1:0] land_live;
@@ -125,7 +127,7 @@ module dvr_undo_chk #(
 
   // RESET
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> save_grant == '0 && restore_valid == '0 &&
+  assert property (@(posedge clk) !rst_n |-> save_pick == '0 && restore_valid == '0 &&
                    !rb_done && !reserve_fit);
 
   // ENTRY STATE
@@ -154,7 +156,7 @@ module dvr_undo_chk #(
 
   always_comb begin
     for (int s = 0; s < NSUB; s++) begin
-      used[s] = int'(land_valid_reg[s] & land_kill_reg[s]);
+      used[s] = 0;
       for (int i = 0; i < SUB_DEPTH; i++) begin
         used[s] += int'(live_reg[s*SUB_DEPTH+i] | pend_reg[s*SUB_DEPTH+i]);
       end
@@ -219,11 +221,10 @@ module dvr_undo_chk #(
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !land_twin);
 
   // NO SAVE LOST
-  // Every granted save reads its bank in the next cycle and lands in the
-  // cycle after, except a faulting tag's save of a group below the fault
-  // group, which is dropped if the fault comes during the read. A save that
-  // lands live or pending finds a free entry, and a live one finds its
-  // reservation.
+  // Every save that wins its bank reads it in the next cycle and lands in
+  // the cycle after, except that a save read in its tag's kill cycle is
+  // dropped. A save that lands live or pending finds a free entry, and a
+  // live one finds its reservation.
   logic [NSUB-1:0] read_expected;
   logic [NSUB-1:0] land_expected;
 
@@ -236,11 +237,9 @@ module dvr_undo_chk #(
         automatic logic [TAG_W-1:0] tag = read_tag_reg[s*TAG_W+:TAG_W];
         read_expected[s] <= 1'b0;
         for (int h = 0; h < SHARE; h++) begin
-          if (save_grant[h*NSUB+s]) read_expected[s] <= 1'b1;
+          if (save_win[h*NSUB+s]) read_expected[s] <= 1'b1;
         end
-        land_expected[s] <= read_valid_reg[s] && !(kill_valid && kill_set[tag] && kill_fault &&
-                                                   tag == kill_tag &&
-                                                   read_group_reg[s*GRP_W+:GRP_W] < kill_group);
+        land_expected[s] <= read_valid_reg[s] && !(kill_valid && kill_set[tag]);
       end
     end
   end
@@ -270,7 +269,7 @@ module dvr_undo_chk #(
     localparam int S = b % NSUB;
     localparam int H = b / NSUB;
     logic row_pending;
-    int   grants;
+    int   picks;
 
     always_comb begin
       row_pending = 1'b0;
@@ -281,8 +280,8 @@ module dvr_undo_chk #(
           row_pending = 1'b1;
         end
       end
-      grants = 0;
-      for (int h = 0; h < SHARE; h++) grants += int'(save_grant[h*NSUB+S]);
+      picks = 0;
+      for (int h = 0; h < SHARE; h++) picks += int'(save_pick[h*NSUB+S]);
     end
 
     // SAVE REQUESTS
@@ -290,21 +289,26 @@ module dvr_undo_chk #(
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
                      save_req[b] |-> open_reg[save_tag[b*TAG_W+:TAG_W]]);
 
-    a_grant_asked :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_grant[b] |-> save_req[b]);
+    a_pick_asked :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_pick[b] |-> save_req[b]);
 
-    a_grant_row_clear :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_grant[b] |-> !row_pending);
+    env_win_picked :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_win[b] |-> save_pick[b]);
 
-    a_grant_no_restore :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_grant[b] |-> !restore_valid[b]);
+    a_pick_row_clear :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_pick[b] |-> !row_pending);
 
-    a_grant_not_killed :
+    // A winning save has its bank's next write, so the drain offers no
+    // restore there in that cycle and the queue head never saves twice.
+    a_win_reserves_write :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_win[b] |=> !restore_valid[b]);
+
+    a_pick_not_killed :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-                     save_grant[b] |-> !(kill_valid && kill_set[save_tag[b*TAG_W+:TAG_W]]));
+                     save_pick[b] |-> !(kill_valid && kill_set[save_tag[b*TAG_W+:TAG_W]]));
 
     a_one_save_per_sublog :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) grants <= 1);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) picks <= 1);
 
     // RESTORES
     a_restore_hold :
@@ -341,13 +345,14 @@ module dvr_undo_chk #(
   a_drain_youngest_first :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) order_broken == '0);
 
-  a_drain_after_landing :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-                   drain_read != '0 |-> (land_valid_reg & land_kill_reg) == '0 && !rb_busy ||
-                   rb_done);
+  // Kills are taken only with the log drained, and every entry of a
+  // rollback is pending from the cycle after the log's kill.
+  a_drain_after_kill :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) drain_read != '0 |-> !kill_valid);
 
   // ROLLBACK DONE
-  // Counted from the kill handshake, against live entries at that moment.
+  // Counted from the kill handshake, KILL_DELAY cycles before the log sees
+  // the kill, against the live entries at the log's kill.
   int rb_wait;
   int rb_bound;
   int live_now;
@@ -361,7 +366,7 @@ module dvr_undo_chk #(
       rb_wait  <= -1;
       rb_bound <= 0;
     end else if (kill_valid) begin
-      rb_wait  <= 1;
+      rb_wait  <= KILL_DELAY + 1;
       rb_bound <= live_now / BANKS + RB_SLACK;
     end else if (rb_done) begin
       rb_wait <= -1;
@@ -371,7 +376,7 @@ module dvr_undo_chk #(
   end
 
   a_kill_idle :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) kill_valid |-> !rb_busy && !drain_busy);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) kill_valid |-> !rb_done && !drain_busy);
 
   a_rb_done_after_kill :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rb_done |-> rb_wait > 0);
@@ -380,7 +385,7 @@ module dvr_undo_chk #(
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rb_wait <= rb_bound);
 
   a_rb_done_latency :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rb_done |-> rb_wait == RB_LATENCY);
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rb_done |-> rb_wait == RB_FROM_KILL);
 
 endmodule
 

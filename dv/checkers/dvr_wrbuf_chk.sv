@@ -141,6 +141,15 @@ module dvr_wrbuf_chk #(
   logic ld_dropped;
   assign ld_dropped = kill_drops(ld_tag, ld_group);
 
+  // Queue state of the previous cycle
+  logic [NQ-1:0] wq_valid_q;
+  logic [NQ-1:0] wq_save_q;
+
+  always_ff @(posedge clk) begin
+    wq_valid_q <= rst_n ? wq_valid_reg : '0;
+    wq_save_q  <= wq_save_reg;
+  end
+
   // RESET
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> wr_accept == '0 && tb_leave == '0 && tb_free == '0 &&
@@ -275,25 +284,46 @@ module dvr_wrbuf_chk #(
 
     // SAVES AND RESTORES
     logic [BANK_W+$clog2(WQ_DEPTH)-1:0] head;
+    logic [BANK_W+$clog2(WQ_DEPTH)-1:0] next;  // the head of the next cycle
     logic head_valid;
     logic head_waits;  // the head needs a save not yet granted
     logic restore_take;
+    logic save_lost_q;  // the save asked for in the previous cycle was not granted
+    logic head_known;  // the head was in the queue with its save flag a cycle ago
 
     assign head = wq_head[b*(BANK_W+$clog2(WQ_DEPTH))+:BANK_W+$clog2(WQ_DEPTH)];
+    assign next = wq_pop[b] ? {head[BANK_W+$clog2(WQ_DEPTH)-1:$clog2(WQ_DEPTH)],
+                               head[$clog2(WQ_DEPTH)-1:0] + 1'b1} : head;
     assign head_valid = count != 0 && wq_valid_reg[head];
     assign head_waits = head_valid && wq_save_reg[head] && !wq_granted_reg[b] && !wq_drop[head];
     assign restore_take = restore_valid[b] && restore_ready[b];
+    assign head_known = wq_valid_q[head] && wq_save_q[head];
+
+    always_ff @(posedge clk) save_lost_q <= save_req[b] && !save_grant[b];
 
     env_grant_asked :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_grant[b] |-> save_req[b]);
 
-    a_save_asked_by_head :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_req[b] |-> head_waits);
+    // The save is asked for by the entry that is the head in the next cycle
+    a_save_asked_ahead :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        save_req[b] |-> wq_valid_reg[next] && wq_save_reg[next] && !wq_drop[next]);
 
+    // A head never waits for its own save unless that save lost its bank
+    // or the sub-log turn in the previous cycle, or it came in then, so a run
+    // of first writes to one bank writes one per cycle.
+    a_save_a_cycle_ahead :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        head_waits && head_known |-> save_lost_q);
+
+    // The write of a granted save is its bank's next write, never a restore
     a_granted_head_writes :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        save_grant[b] |=> wq_granted_reg[b] && head_valid && !restore_take &&
+        save_grant[b] |=> wq_granted_reg[b] && head_valid && !restore_valid[b] &&
         bank_wr_en[b] == !wq_drop[head] && wq_pop[b]);
+
+    a_restore_taken :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) restore_valid[b] |-> restore_ready[b]);
 
     a_waiting_head_holds :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))

@@ -323,9 +323,11 @@ module dvr_undo #(
   end
 
   // ROOM
-  // Room is counted from the registers, so an entry freed in a cycle shows
-  // two cycles later. A reservation taken in a cycle is taken off at once,
-  // which keeps the count a lower bound.
+  // Room is counted from the registers, except that a commit's release is
+  // counted in its own cycle. The commit reaches the log two cycles after
+  // its handshake, and the release must show in the third. A reservation
+  // taken in a cycle is taken off at once, which keeps the count a lower
+  // bound.
   always @* begin : c_room
     integer s;
     integer i;
@@ -335,10 +337,14 @@ module dvr_undo #(
     for (s = 0; s < NSUB; s = s + 1) begin
       used = {SUM_W{1'b0}};
       for (i = 0; i < SUB_DEPTH; i = i + 1) begin
-        used = used + {{(SUM_W - 1) {1'b0}}, live_reg[s*SUB_DEPTH+i] | pend_reg[s*SUB_DEPTH+i]};
+        used = used + {{(SUM_W - 1) {1'b0}},
+                       (live_reg[s*SUB_DEPTH+i] & ~entry_commit[s*SUB_DEPTH+i]) |
+                       pend_reg[s*SUB_DEPTH+i]};
       end
       for (t = 0; t < NSLOT; t = t + 1) begin
-        used = used + {4'd0, reserved_reg[(t*NSUB+s)*UNDO_CNT_W+:UNDO_CNT_W]};
+        if (!(cmt_valid && cmt_tag == t[TAG_W-1:0])) begin
+          used = used + {4'd0, reserved_reg[(t*NSUB+s)*UNDO_CNT_W+:UNDO_CNT_W]};
+        end
       end
       if (reserve_take) begin
         used = used + {4'd0, need_cap[s*UNDO_CNT_W+:UNDO_CNT_W]};
@@ -613,6 +619,9 @@ module dvr_undo #(
   // TAGS HELD
   // A pending entry does not hold its tag. Its rank was fixed at the kill,
   // and the new instance of the tag gets no save before the drain ends.
+  // Entries freed by a commit no longer hold their tag in the commit's
+  // cycle, so a retired tag can be issued again in the cycle after its slot
+  // frees.
   always @* begin : c_held
     integer t;
     integer e;
@@ -620,7 +629,7 @@ module dvr_undo #(
     for (t = 0; t < NSLOT; t = t + 1) begin
       tag_held[t] = 1'b0;
       for (e = 0; e < UNDO_DEPTH; e = e + 1) begin
-        if (live_reg[e] && entry_tag_reg[e*TAG_W+:TAG_W] == t[TAG_W-1:0]) begin
+        if (live_reg[e] && !entry_commit[e] && entry_tag_reg[e*TAG_W+:TAG_W] == t[TAG_W-1:0]) begin
           tag_held[t] = 1'b1;
         end
       end

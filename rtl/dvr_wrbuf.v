@@ -167,7 +167,7 @@ module dvr_wrbuf #(
   reg [NQ-1:0] wq_save_next;
   reg [BANKS-1:0] wq_granted_reg;  // the head's save was granted, the head writes
   reg [BANKS-1:0] land_valid_reg;  // a granted save lands in the undo log
-  reg [BANKS*TAG_W-1:0] land_tag_reg;
+  reg [BANKS*TAG_W-1:0] land_tag_reg;  // the tag of the head written with its save
   reg [NQ*TAG_W-1:0] wq_tag_reg;
   reg [NQ*GRP_W-1:0] wq_group_reg;
   reg [ROW_W-1:0] wq_row_reg[0:NQ-1];
@@ -594,7 +594,7 @@ module dvr_wrbuf #(
       end
     end
     for (b = 0; b < BANKS; b = b + 1) begin
-      land_tag_reg[b*TAG_W+:TAG_W] <= save_tag[b*TAG_W+:TAG_W];
+      land_tag_reg[b*TAG_W+:TAG_W] <= wq_tag_reg[wq_head[b*WQ_IDX_W+:WQ_IDX_W]*TAG_W+:TAG_W];
       tail = wq_tail[b*WQ_IDX_W+:WQ_IDX_W];
       if (wq_push_go[b]) begin
         wq_tag_reg[tail*TAG_W+:TAG_W] <= wq_push_tag[b*TAG_W+:TAG_W];

@@ -175,7 +175,7 @@ module tb #(
     logic save;
   } buffer_entry_t;
 
-  bit granted[BANKS];  // the head's save was granted in the last cycle
+  bit granted[BANKS];  // the save of this cycle's head was granted in the last cycle
   bit landing[BANKS];  // a save granted two cycles ago lands now
   logic [TAG_W-1:0] landing_tag[BANKS];
   bit dropped[int];  // returns dropped by a kill
@@ -195,6 +195,13 @@ module tb #(
 
   function automatic int rank(input logic [TAG_W-1:0] tag);
     return int'(TAG_W'(tag - head_tag));
+  endfunction
+
+  // The buffer orders its tags by the previous cycle's head
+  logic [TAG_W-1:0] head_last;
+
+  function automatic int rank_last(input logic [TAG_W-1:0] tag);
+    return int'(TAG_W'(tag - head_last));
   endfunction
 
   function automatic logic same_group(input int i, input int j);
@@ -324,7 +331,8 @@ module tb #(
   int hit_kill_head = 0;
   int hit_fault_trim = 0;
   int hit_restore = 0;
-  int hit_restore_held = 0;
+  int hit_save_ahead = 0;  // asked for behind a head that leaves
+  int hit_save_run = 0;  // a saved write followed at once by the next one
   int hit_busy_landing = 0;
 
   initial begin
@@ -341,6 +349,7 @@ module tb #(
     logic [BANKS-1:0] exp_write;
     logic [BANKS-1:0] exp_restore;
     logic [BANKS-1:0] exp_save;
+    queue_entry_t cand[BANKS];  // the head of the next cycle
     logic [NSLOT-1:0] exp_busy;
     logic [63:0] exp_byp_data;
     logic [7:0] exp_byp_be;
@@ -350,6 +359,7 @@ module tb #(
 
     rst_n = 1'b0;
     head_tag = '0;
+    head_last = '0;
     clear_q = '0;
     model_valid = '0;
     first_live = 0;
@@ -399,9 +409,10 @@ module tb #(
       rst_n = reset_left == 0;
       if (reset_left != 0) reset_left--;
 
-      // Restores offered by the undo log, which hold the heads back
+      // Restores offered by the undo log, which hold the heads back. The log
+      // offers none in the write cycle of a granted save.
       for (int b = 0; b < BANKS; b++) begin
-        restore_valid[b] = rst_n && $urandom_range(99) < stall_pct;
+        restore_valid[b] = rst_n && !granted[b] && $urandom_range(99) < stall_pct;
         restore_row[b*ROW_W+:ROW_W] = pick_row();
         restore_be[b*8+:8] = 8'($urandom);
         restore_data[b*64+:64] = {$urandom, $urandom};
@@ -463,13 +474,13 @@ module tb #(
         nominee[b] = -1;
         for (int i = 0; i < TB_DEPTH; i++) begin
           if (eligible[i] && model_entry[i].bank == b) begin
-            if (nominee[b] < 0 || rank(
+            if (nominee[b] < 0 || rank_last(
                     model_entry[i].tag
-                ) < rank(
+                ) < rank_last(
                     model_entry[nominee[b]].tag
-                ) || rank(
+                ) || rank_last(
                     model_entry[i].tag
-                ) == rank(
+                ) == rank_last(
                     model_entry[nominee[b]].tag
                 ) && model_id[i] < model_id[nominee[b]]) begin
               nominee[b] = i;
@@ -526,21 +537,27 @@ module tb #(
       end
 
       // Heads: a granted head writes, then a restore goes first; a head
-      // that needs a save asks for it and waits; a dead or dropped head
-      // leaves without a write
+      // that needs a save waits; a dead or dropped head leaves without a
+      // write. The save is asked for by the head of the next cycle, the
+      // entry behind a head that leaves now.
       for (int b = 0; b < BANKS; b++) begin
         automatic bit filled = model_queue[b].size() != 0;
         automatic queue_entry_t h = filled ? model_queue[b][0] : '0;
         automatic bit gone = filled && (!h.alive || drops(h.tag, h.group));
         automatic bit waits = filled && h.alive && h.save && !granted[b];
+        automatic bit behind;
         exp_restore[b] = rst_n && restore_valid[b] && !granted[b];
         exp_write[b] = rst_n && filled && !gone && !waits && !exp_restore[b];
         exp_pop[b] = rst_n && filled && (gone || exp_write[b]);
-        exp_save[b] = rst_n && waits && !restore_valid[b] && !(kill_valid && kill_set[h.tag]);
+        behind = filled && (gone || exp_write[b]);
+        if (behind) cand[b] = model_queue[b].size() > 1 ? model_queue[b][1] : '0;
+        else cand[b] = h;
+        exp_save[b] = rst_n && cand[b].alive && cand[b].save && !drops(cand[b].tag, cand[b].group) &&
+            !unsaves(cand[b].tag);
         if (granted[b] && filled && h.alive) hit_save_write++;
         if (waits && exp_save[b]) hit_save_wait++;
+        if (behind && exp_save[b]) hit_save_ahead++;
         if (filled && h.alive && drops(h.tag, h.group)) hit_kill_head++;
-        if (restore_valid[b] && granted[b] && rst_n) hit_restore_held++;
         if (exp_restore[b]) hit_restore++;
         if (exp_restore[b] && filled && h.alive && !gone) hit_stall++;
       end
@@ -678,9 +695,10 @@ module tb #(
         if (save_req[b] !== exp_save[b]) begin
           fail($sformatf("bank %0d save_req %b, model %b", b, save_req[b], exp_save[b]));
         end else if (exp_save[b] &&
-                     (save_tag[b*TAG_W+:TAG_W] !== h.tag || save_row[b*ROW_W+:ROW_W] !== h.row ||
-                      save_group[b*GRP_W+:GRP_W] !== h.group ||
-                      save_age[b*TAG_W+:TAG_W] !== TAG_W'(h.tag - head_tag))) begin
+                     (save_tag[b*TAG_W+:TAG_W] !== cand[b].tag ||
+                      save_row[b*ROW_W+:ROW_W] !== cand[b].row ||
+                      save_group[b*GRP_W+:GRP_W] !== cand[b].group ||
+                      save_age[b*TAG_W+:TAG_W] !== TAG_W'(cand[b].tag - head_tag))) begin
           fail($sformatf(
                "bank %0d save tag %0d row %0d group %0d age %0d, model %0d %0d %0d",
                b,
@@ -688,9 +706,9 @@ module tb #(
                save_row[b*ROW_W+:ROW_W],
                save_group[b*GRP_W+:GRP_W],
                save_age[b*TAG_W+:TAG_W],
-               h.tag,
-               h.row,
-               h.group
+               cand[b].tag,
+               cand[b].row,
+               cand[b].group
                ));
         end
 
@@ -748,6 +766,7 @@ module tb #(
 
       // Advance the model at the clock edge
       @(posedge clk);
+      head_last = rst_n ? head_tag : '0;
       if (!rst_n) begin
         check_delivered();
         for (int b = 0; b < BANKS; b++) begin
@@ -763,6 +782,7 @@ module tb #(
         for (int b = 0; b < BANKS; b++) begin
           landing[b] = granted[b];
           if (model_queue[b].size() != 0) landing_tag[b] = model_queue[b][0].tag;
+          if (granted[b] && exp_pop[b] && save_grant[b]) hit_save_run++;
           granted[b] = save_grant[b];
           if (exp_pop[b]) begin
             automatic queue_entry_t h = model_queue[b].pop_front();
@@ -878,8 +898,9 @@ module tb #(
              hit_pass_other_bank, hit_group_wait, hit_tag_order, delivered.size(), returns_checked);
     $display("bypass merges %0d, full %0d, reset busy %0d, heads held by restores %0d",
              hit_bypass_merge, hit_buffer_full, hit_reset_busy, hit_stall);
-    $display("saved writes %0d, save waits %0d, commit clears %0d, restores %0d (held %0d)",
-             hit_save_write, hit_save_wait, hit_commit_clear, hit_restore, hit_restore_held);
+    $display("saved writes %0d, save waits %0d, saves ahead %0d, back to back %0d, %s %0d, %s %0d",
+             hit_save_write, hit_save_wait, hit_save_ahead, hit_save_run, "commit clears",
+             hit_commit_clear, "restores", hit_restore);
     $display("kill drops %0d, killed pushes %0d, killed heads %0d, trimmed writes %0d, %s %0d",
              hit_kill_drop, hit_kill_push, hit_kill_head, hit_fault_trim, "busy by a landing",
              hit_busy_landing);
@@ -895,7 +916,8 @@ module tb #(
         hit_stall < MIN_HITS || returns_checked < MIN_HITS || hit_save_write < MIN_HITS ||
         hit_save_wait < MIN_HITS || hit_commit_clear < MIN_HITS || hit_kill_drop < MIN_HITS ||
         hit_kill_push < MIN_HITS || hit_kill_head < MIN_HITS || hit_fault_trim < MIN_HITS ||
-        hit_restore < MIN_HITS || hit_restore_held < MIN_HITS || hit_busy_landing < MIN_HITS) begin
+        hit_restore < MIN_HITS || hit_save_ahead < MIN_HITS || hit_save_run < MIN_HITS ||
+        hit_busy_landing < MIN_HITS) begin
       fail("a rule was not exercised enough");
     end
     if (errors != 0) $fatal(1, "%0d mismatches", errors);

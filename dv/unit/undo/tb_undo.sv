@@ -17,8 +17,12 @@ module tb #(
   localparam int WORD_BITS = 8 * LANE_BYTES;
   localparam int SHARE = BANKS / NSUB;
   localparam int SHARE_W = (SHARE > 1) ? $clog2(SHARE) : 1;
+  localparam int ENTRY_W = (SUB_DEPTH > 1) ? $clog2(SUB_DEPTH) : 1;
   localparam int CROWD = (SUB_DEPTH < 8) ? SUB_DEPTH : 8;
   localparam int RB_SLACK = 6;
+  localparam int KILL_DELAY = 2;  // kill handshake to the log's kill_valid
+  localparam int RB_FROM_KILL = RB_LATENCY + 1;  // kill handshake to rollback done
+  localparam int RB_AFTER_KILL = RB_FROM_KILL - KILL_DELAY;
   localparam int CHECK_PERIOD = 200;
 
   // DUT
@@ -46,7 +50,8 @@ module tb #(
   logic [BANKS*TAG_W-1:0] save_tag;
   logic [BANKS*ROW_W-1:0] save_row;
   logic [BANKS*GRP_W-1:0] save_group;
-  logic [BANKS-1:0] save_grant;
+  logic [BANKS-1:0] save_pick;
+  logic [BANKS-1:0] save_win;
   logic [BANKS*WORD_BITS-1:0] save_data;
   logic [BANKS-1:0] restore_valid;
   logic [BANKS*ROW_W-1:0] restore_row;
@@ -93,7 +98,8 @@ module tb #(
       .save_tag(save_tag),
       .save_row(save_row),
       .save_group(save_group),
-      .save_grant(save_grant),
+      .save_pick(save_pick),
+      .save_win(save_win),
       .save_data(save_data),
       .restore_valid(restore_valid),
       .restore_row(restore_row),
@@ -263,6 +269,9 @@ module tb #(
   int hit_nonspec = 0;
   int hit_same_word = 0;
   int hit_early_issue = 0;
+  int hit_save_lost = 0;  // a picked save lost its bank to a read
+  int hit_save_by_restore = 0;  // a save picked while its bank takes a restore
+  int hit_drain_skip = 0;  // the drain skipped a bank whose save won
 
   // STIMULUS KNOBS
   localparam int PH_RANDOM = 0;
@@ -283,6 +292,7 @@ module tb #(
   int busy_pct;
   int spec_pct;
   int reset_pct;
+  int read_pct;
   bit early_issue;
   int reset_left;
   bit reset_seen;
@@ -321,6 +331,7 @@ module tb #(
     busy_pct = $urandom_range(1) != 0 ? $urandom_range(40, 5) : 0;
     spec_pct = $urandom_range(100, 85);
     reset_pct = 0;
+    read_pct = $urandom_range(1) != 0 ? $urandom_range(50, 5) : 0;
     early_issue = $urandom_range(1) != 0;
     hot_register = 8 * $urandom_range(NREGS / 8 - 1) + $urandom_range(1);
     case (phase)
@@ -434,7 +445,7 @@ module tb #(
         return 1'b1;
       end
     end
-    return landing[s].valid && landing[s].kill && landing[s].bank == bank && landing[s].row == row;
+    return 1'b0;
   endfunction
 
   function automatic logic [7:0] restore_bytes(int bank, int row);
@@ -444,10 +455,6 @@ module tb #(
       if (log_model[s][k].pend && log_model[s][k].bank == bank && log_model[s][k].row == row) begin
         bytes |= mask_of(log_model[s][k]);
       end
-    end
-    if (landing[s].valid && landing[s].kill && landing[s].bank == bank && landing[s].row == row)
-    begin
-      bytes |= landing[s].part ? kill_be_model : 8'hff;
     end
     return bytes;
   endfunction
@@ -488,16 +495,16 @@ module tb #(
 
   function automatic bit any_pending();
     for (int s = 0; s < NSUB; s++) begin
-      if (landing[s].valid && landing[s].kill) return 1'b1;
       foreach (log_model[s][k]) if (log_model[s][k].pend) return 1'b1;
     end
     return 1'b0;
   endfunction
 
-  function automatic int used_of(int s);
-    int used = (landing[s].valid && landing[s].kill) ? 1 : 0;
-    used += log_model[s].size();
-    for (int t = 0; t < NSLOT; t++) used += reserved[t][s];
+  // A commit's release counts in its own cycle
+  function automatic int used_of(int s, int committing);
+    int used = 0;
+    foreach (log_model[s][k]) used += int'(log_model[s][k].pend || log_model[s][k].tag != committing);
+    for (int t = 0; t < NSLOT; t++) if (t != committing) used += reserved[t][s];
     return used;
   endfunction
 
@@ -523,11 +530,14 @@ module tb #(
     return 1'b0;
   endfunction
 
-  function automatic bit held_model(int tag);
+  // Live entries of a tag committed in this cycle no longer hold it
+  function automatic bit held_model(int tag, int committing = -1);
     for (int s = 0; s < NSUB; s++) begin
       if (reading[s].valid && reading[s].tag == tag) return 1'b1;
       if (landing[s].valid && landing[s].tag == tag) return 1'b1;
-      foreach (log_model[s][k]) if (!log_model[s][k].pend && log_model[s][k].tag == tag) return 1'b1;
+      foreach (log_model[s][k]) begin
+        if (!log_model[s][k].pend && log_model[s][k].tag == tag && tag != committing) return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -969,7 +979,7 @@ module tb #(
 
       // OUTPUT CHECKS
       if (!rst_n) begin
-        if (save_grant !== '0 || restore_valid !== '0 || rb_done !== 1'b0 ||
+        if (save_pick !== '0 || restore_valid !== '0 || rb_done !== 1'b0 ||
             reserve_fit !== 1'b0) begin
           fail("outputs not quiet in reset");
         end
@@ -985,8 +995,9 @@ module tb #(
           end
         end
         for (int t = 0; t < NSLOT; t++) begin
-          if (tag_held[t] !== held_model(t)) begin
-            fail($sformatf("tag_held[%0d] %b, model %b", t, tag_held[t], held_model(t)));
+          automatic bit held = held_model(t, do_commit ? commit_target : -1);
+          if (tag_held[t] !== held) begin
+            fail($sformatf("tag_held[%0d] %b, model %b", t, tag_held[t], held));
           end
         end
         if (drain_busy !== any_pending()) begin
@@ -1044,33 +1055,67 @@ module tb #(
         end
       end
 
-      // Save grants: one per sub-log, taking turns, never on a pending row
-      // and never to a tag killed in this cycle
+      // Save picks: one per sub-log, taking turns, never on a pending row
+      // and never to a tag killed in this cycle. The turn moves on at every
+      // pick. A read port may then take the picked save's bank.
       for (int s = 0; s < NSUB; s++) begin
         automatic int eligible = 0;
-        automatic int granted = 0;
+        automatic int picked = 0;
         automatic int winner = -1;
         for (int h = 0; h < SHARE; h++) begin
           automatic int b = h * NSUB + s;
           automatic int row = int'(save_row[b*ROW_W+:ROW_W]);
           automatic bit killed = do_kill && kill_set[save_tag[b*TAG_W+:TAG_W]];
-          automatic bit ok = save_req[b] && !restore_valid[b] && !row_pending(b, row) && !killed;
+          automatic bit ok = save_req[b] && !row_pending(b, row) && !killed;
           if (save_req[b] && killed) hit_kill_refused++;
+          if (ok && restore_valid[b]) hit_save_by_restore++;
           eligible += int'(ok);
-          if (save_grant[b]) begin
-            granted++;
+          if (save_pick[b]) begin
+            picked++;
             winner = h;
-            if (!ok) fail($sformatf("bank %0d save granted against the rules", b));
+            if (!ok) fail($sformatf("bank %0d save picked against the rules", b));
           end
         end
-        if (rst_n && granted != (eligible != 0 ? 1 : 0)) begin
-          fail($sformatf("sub-log %0d granted %0d saves of %0d eligible", s, granted, eligible));
+        if (rst_n && picked != (eligible != 0 ? 1 : 0)) begin
+          fail($sformatf("sub-log %0d picked %0d saves of %0d eligible", s, picked, eligible));
         end
         if (eligible > 1) begin
           hit_turn++;
-          if (winner != turn[s]) fail($sformatf("sub-log %0d grant out of turn", s));
+          if (winner != turn[s]) fail($sformatf("sub-log %0d pick out of turn", s));
         end
         if (winner >= 0 && SHARE > 1) turn[s] = (winner + 1) % SHARE;
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        save_win[b] = save_pick[b] && !chance(read_pct);
+        if (save_pick[b] && !save_win[b]) hit_save_lost++;
+      end
+      #1;
+
+      // A save that wins its bank has that bank's next write, so the drain
+      // reads no entry of the bank in this cycle
+      for (int b = 0; b < BANKS; b++) begin
+        automatic int s = sub_of(b);
+        automatic int top = -1;
+        automatic bit offered = 1'b0;
+        if (!save_win[b]) continue;
+        foreach (log_model[s][k]) begin
+          if (log_model[s][k].pend && rank_of(log_model[s][k].tag) > top) begin
+            top = rank_of(log_model[s][k].tag);
+          end
+        end
+        foreach (log_model[s][k]) begin
+          automatic entry_t entry = log_model[s][k];
+          if (entry.pend && entry.bank == b && rank_of(entry.tag) == top) begin
+            drain_stalled = 1'b1;
+            hit_drain_skip++;
+            break;
+          end
+        end
+        if (u_dut.drain_read[s] && int'(u_dut.entry_share_reg[
+            (s*SUB_DEPTH+int'(u_dut.drain_entry[s*ENTRY_W+:ENTRY_W]))*SHARE_W+:SHARE_W]) * NSUB + s == b)
+        begin
+          fail($sformatf("bank %0d restore read in the cycle its save won", b));
+        end
       end
 
       // Queue heads: a granted head writes, then a restore goes first, and a
@@ -1091,7 +1136,7 @@ module tb #(
         end
       end
 
-      for (int b = 0; b < BANKS; b++) grant_seen[b] = save_grant[b];
+      for (int b = 0; b < BANKS; b++) grant_seen[b] = save_win[b];
       drain_seen = perf_drain;
 
       // Live entries at the kill, with a save landing as it is taken
@@ -1102,8 +1147,8 @@ module tb #(
           live += int'(landing[s].valid && !landing[s].kill);
         end
         rollback_bound = live / BANKS + RB_SLACK;
-        if (RB_LATENCY > rollback_bound) begin
-          fail($sformatf("rollback done after %0d cycles, bound %0d", RB_LATENCY, rollback_bound));
+        if (RB_FROM_KILL > rollback_bound) begin
+          fail($sformatf("rollback done after %0d cycles, bound %0d", RB_FROM_KILL, rollback_bound));
         end
         if (live > live_max) live_max = live;
       end
@@ -1115,7 +1160,7 @@ module tb #(
           if (reading[s].valid && kill_set[reading[s].tag]) hit_kill_read++;
         end
         for (int b = 0; b < BANKS; b++) begin
-          if (save_grant[b] && kill_set[queue[b][0].tag]) fail("save granted to a killed tag");
+          if (save_pick[b] && kill_set[queue[b][0].tag]) fail("save picked for a killed tag");
         end
       end
       if (after_reset && do_issue) hit_issue_after_reset++;
@@ -1154,7 +1199,8 @@ module tb #(
 
       // Room from this cycle's registers, less the reservation taken now
       for (int s = 0; s < NSUB; s++) begin
-        automatic int left = SUB_DEPTH - used_of(s) - (reserve_take ? cand_need[s] : 0);
+        automatic int left = SUB_DEPTH - used_of(s, do_commit ? commit_target : -1) -
+            (reserve_take ? cand_need[s] : 0);
         room[s] = left < 0 ? 0 : left;
       end
 
@@ -1203,9 +1249,9 @@ module tb #(
         entry.group = l.group;
         entry.word  = l.word;
         entry.data  = l.data;
-        if (l.kill || (killed && !below)) begin
+        if (killed && !below) begin
           entry.pend = 1'b1;
-          entry.part = l.kill ? l.part : do_fault && l.tag == kill_target && l.group == fault_group;
+          entry.part = do_fault && l.tag == kill_target && l.group == fault_group;
         end else if (!killed && open[l.tag] && !(do_commit && commit_target == l.tag)) begin
           entry.pend = 1'b0;
           entry.part = 1'b0;
@@ -1235,21 +1281,21 @@ module tb #(
         end
       end
 
-      // Saves granted in the last cycle read the old word as their heads
-      // write, and land in the next cycle
+      // Saves that won in the last cycle read the old word as their heads
+      // write, and land in the next cycle. One read in its tag's kill cycle
+      // is dropped, as its head is dropped or trimmed then.
       for (int s = 0; s < NSUB; s++) begin
         automatic landing_t r = reading[s];
         automatic bit killed = do_kill && kill_set[r.tag];
-        automatic bit below = do_fault && r.tag == kill_target && r.group < fault_group;
         landing[s].valid = 1'b0;
         if (!r.valid) continue;
         captured[r.bank] = mem[r.bank][r.row];
         captured_valid[r.bank] = 1'b1;
         if (slot_valid[r.tag] && slot_inst[r.tag] == r.inst) slot_overwritten[r.tag][r.group] = 1'b1;
-        if (killed && below) continue;
+        if (killed) continue;
         landing[s] = r;
-        landing[s].kill = killed;
-        landing[s].part = do_fault && r.tag == kill_target && r.group == fault_group;
+        landing[s].kill = 1'b0;
+        landing[s].part = 1'b0;
         landing[s].data = mem[r.bank][r.row];
       end
 
@@ -1408,7 +1454,7 @@ module tb #(
         expected_tag = kill_target;
         kill_tag_model = kill_target;
         kill_be_model = fault_be;
-        rb_expect = cycle + RB_LATENCY;
+        rb_expect = cycle + RB_AFTER_KILL;
         rollback_active = 1'b1;
         if (early_issue) cand_valid = 1'b0;
         rollback_cycle = cycle;
@@ -1457,7 +1503,7 @@ module tb #(
       // Rollback and drain measurement
       if (rollback_active) begin
         if (drain_seen) drain_cycles++;
-        if (cycle == rollback_cycle + RB_LATENCY - 1) begin
+        if (cycle == rollback_cycle + RB_AFTER_KILL - 1) begin
           restores_max = 0;
           for (int s = 0; s < NSUB; s++) begin
             automatic int pending = 0;
@@ -1475,7 +1521,7 @@ module tb #(
           end
           if (restores_max >= CROWD && CROWD > 1) hit_crowd++;
         end
-        if (cycle >= rollback_cycle + RB_LATENCY && !any_pending()) begin
+        if (cycle >= rollback_cycle + RB_AFTER_KILL && !any_pending()) begin
           rollbacks++;
           if (!drain_stalled && drain_cycles != restores_max) begin
             fail($sformatf("drain of %0d restores took %0d cycles", restores_max, drain_cycles));
@@ -1490,15 +1536,17 @@ module tb #(
       if (!rollback_active && cycle % CHECK_PERIOD == 0) check_state("in traffic");
     end
 
-    $display("rollbacks %0d, rollback done after %0d cycles, live entries at a kill up to %0d",
-             rollbacks, RB_LATENCY, live_max);
+    $display("rollbacks %0d, rollback done %0d cycles after the kill handshake, %s %0d",
+             rollbacks, RB_FROM_KILL, "live entries at a kill up to", live_max);
     $display("drain up to %0d cycles for up to %0d restores in one sub-log, %0d drains past %s",
              drain_max, restores_max_seen, drains_past_bound, "live / BANKS + 6");
     $display("saves %0d, dropped %0d, kills %0d, faults %0d, freed at fault %0d", hit_save_live,
              hit_save_drop, hit_kill, hit_fault, hit_fault_free);
     $display("partial restores %0d, skipped bytes %0d, kill at landing %0d, kill at read %0d",
              hit_partial, hit_skip, hit_kill_landing, hit_kill_read);
-    $display("saves of killed tags refused %0d", hit_kill_refused);
+    $display("saves of killed tags refused %0d, lost to a read %0d, beside a restore %0d, %s %0d",
+             hit_kill_refused, hit_save_lost, hit_save_by_restore, "drain skips",
+             hit_drain_skip);
     $display("crowded drains %0d, same word %0d, stalls %0d, refused %0d", hit_crowd,
              hit_same_word, hit_stall, hit_over);
     $display(
@@ -1508,12 +1556,14 @@ module tb #(
 
     // Every rule must have been exercised. With one-entry sub-logs, faults
     // find few live entries below the fault group and a drain is too short
-    // for an issue to meet it, so those counts are relaxed there.
+    // for an issue to meet it, so those counts are relaxed there. A save
+    // beside a restore needs a tag issued during the drain, which is rare.
     if (hit_save_live < MIN_HITS || hit_save_drop < MIN_HITS || hit_kill < MIN_HITS ||
         hit_fault < MIN_HITS || hit_fault_free < (SUB_DEPTH > 1 ? MIN_HITS : 3) ||
         hit_partial < MIN_HITS ||
         hit_skip < MIN_HITS && SUB_DEPTH > 1 || hit_kill_landing < MIN_HITS ||
-        hit_kill_read < MIN_HITS || hit_kill_refused < MIN_HITS || hit_crowd < MIN_HITS && CROWD > 1 ||
+        hit_kill_read < MIN_HITS || hit_kill_refused < MIN_HITS || hit_save_lost < MIN_HITS ||
+        hit_save_by_restore < (SUB_DEPTH > 1 ? 2 : 0) || hit_crowd < MIN_HITS && CROWD > 1 ||
         hit_same_word < MIN_HITS && SUB_DEPTH > 1 || hit_stall < MIN_HITS ||
         hit_over < MIN_HITS && NGRP / NSUB > SUB_DEPTH ||
         hit_restore_wait < MIN_HITS || hit_reset_rollback < 3 || hit_reset_drain < 3 ||

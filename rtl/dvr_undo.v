@@ -337,9 +337,8 @@ module dvr_undo #(
     for (s = 0; s < NSUB; s = s + 1) begin
       used = {SUM_W{1'b0}};
       for (i = 0; i < SUB_DEPTH; i = i + 1) begin
-        used = used + {{(SUM_W - 1) {1'b0}},
-                       (live_reg[s*SUB_DEPTH+i] & ~entry_commit[s*SUB_DEPTH+i]) |
-                       pend_reg[s*SUB_DEPTH+i]};
+        used = used + {{(SUM_W - 1) {1'b0}}, live_reg[s*SUB_DEPTH+i] | pend_reg[s*SUB_DEPTH+i]};
+        used = used - {{(SUM_W - 1) {1'b0}}, entry_commit[s*SUB_DEPTH+i]};
       end
       for (t = 0; t < NSLOT; t = t + 1) begin
         if (!(cmt_valid && cmt_tag == t[TAG_W-1:0])) begin

@@ -153,20 +153,26 @@ WAR does not hold back the others.
 Two 8 x 8 bit matrices hold the order. ``tb_before`` records arrival order
 over all entries and ``tb_ahead`` records it only between entries of one tag
 and group. Both are written at the push. The oldest tag of a bank is found
-with a tag-order matrix that depends on ``head_tag`` alone, so the late
-inputs of the bank pick are only the write-port requests and their ranks.
+with a tag-order matrix built from the previous cycle's ``head_tag``, which
+the buffer keeps in a flop. Every tag held in the buffer was in flight in
+that cycle, and the order of such tags does not change when the head moves
+on. The current ``head_tag`` only forms the nominee's rank (its tag less the
+head), which is compared with the write-port ranks, so the head crosses the
+block into the bank pick through one 3-bit subtract.
 
 Each bank queue holds four entries. Its head writes the bank every cycle it is
-not empty.
+not empty, unless it waits for its save or a restore takes the bank.
 
 Speculation
 -----------
 
 The scoreboard decides every speculative event once and sends it to all
-lanes from flops, so the lanes act on it one cycle after the handshake and
-no lane logic sits behind a top-level input. Each lane keeps its own undo log
-(``dvr_undo``), and all logs hold the same entries. The top takes lane 0's
-status outputs, and a bound checker asserts that every lane agrees.
+lanes from flops. Each lane registers the commit and kill commands again
+before they fan out into its queues, buffer and log, so the wires that cross
+the block run from flop to flop, and the lanes act on a kill or commit two
+cycles after its handshake. Each lane keeps its own undo log (``dvr_undo``),
+and all logs hold the same entries. The top takes lane 0's status outputs,
+and a bound checker asserts that every lane agrees.
 
 Saves
 ~~~~~
@@ -183,23 +189,35 @@ buffer, which is safe because returns of one (tag, group) leave in arrival
 order. The flags are computed from the request fields in parallel with the
 acceptance, so they add nothing to the accept path.
 
-In the lane a queue head with its save flag set asks for a save in the cycle
-it reaches the head:
+A queue head with its save flag set writes in the cycle after its save wins
+the bank's read slot, and the read and the write share that bank cycle. The
+save is asked for one cycle ahead by the entry that will be the head in the
+next cycle: the head itself while it waits, or the entry behind a head that
+writes or leaves now. A run of first writes to one bank therefore writes one
+per cycle.
 
-1. Cycle s - 1. The save competes in ``dvr_rdarb`` for its bank's read slot
-   as one more requester with the age rank of its tag. It is never urgent and
-   it loses every tie, so an urgent port request always beats it and the
-   2 x NR bound of the read ports holds. ``dvr_undo`` grants one save per
-   sub-log among the saves that won their bank.
+1. Cycle s - 1. ``dvr_wrbuf`` raises ``save_req`` for that entry, from flops.
+   ``dvr_undo`` picks one save per sub-log, also from flops, leaving out a row
+   with a restore pending and a tag rolled back in that cycle. The pick
+   competes in ``dvr_rdarb`` for its bank's read slot as one more requester
+   with the age rank of its tag. It is never urgent and it loses every tie,
+   so an urgent port request always beats it and the 2 x NR bound of the
+   read ports holds. A pick that wins (``save_win``) has the bank's write of
+   cycle s reserved.
 2. Cycle s. The bank reads the head's row and the head writes it. The read
    returns the old word, because a read of the row being written returns the
    old data.
 3. Cycle s + 1. The old word leaves the bank's output flop and lands in the
    undo log.
 
-A head whose save is not granted waits, and the queue behind it waits. Commit
-clears the save flags of its tag's queue and buffer entries, and the undo log
-drops a save whose tag has committed.
+No read request reaches the log's logic ahead of its read stage, since the
+pick is made before the arbitration and only the valid bit of the read stage
+waits for ``save_win``. The restore drain picks its entry a cycle before the
+restore is written, and it skips a cycle in which a save of that entry's bank
+wins (design review finding V5). A granted save thus always has its write,
+and a (tag, group) never saves twice. Commit clears the save flags of its
+tag's queue and buffer entries, and the undo log drops a save whose tag has
+committed.
 
 Reservations
 ~~~~~~~~~~~~
@@ -233,20 +251,40 @@ drives to every lane:
   o = i x EEW / 8 (i / 8 for EEW 1), and ``kill_be``, the lane's slice of the
   bytes of that group from o up.
 
-In k + 1 the lanes drop every queue and buffer entry of a tag in
-``kill_set`` and block the bank write of such a head, except for the faulting
-tag of a fault, which is in ``kill_set`` but keeps its entries below the
-fault. The lanes drop its entries of groups above ``kill_group``, clear the
-``kill_be`` bytes of its entries of ``kill_group`` and clear the save flags of
-all its entries. An entry of ``kill_group`` is never dropped, even when the
-trim leaves it no byte in this lane, because the lanes must keep the same
-entries. A head of the faulting tag that writes in k + 1 writes the trimmed
-bytes.
-The undo log marks its entries restore-pending in the same cycle and raises
-``rb_done`` RB_LATENCY cycles later.
+Each lane registers these, and acts on them in k + 2. It then drops every
+queue and buffer entry of a tag in ``kill_set`` and blocks the bank write of
+such a head, except for the faulting tag of a fault, which is in
+``kill_set`` but keeps its entries below the fault. The lanes drop its
+entries of groups above ``kill_group``, clear the ``kill_be`` bytes of its
+entries of ``kill_group`` and clear the save flags of all its entries. An
+entry of ``kill_group`` is never dropped, even when the trim leaves it no
+byte in this lane, because the lanes must keep the same entries. A head of
+the faulting tag that writes in k + 2 writes the trimmed bytes. The undo log
+marks its entries restore-pending in the same cycle.
 
-While the kill is recorded and while lane 0's ``rb_busy`` is high, no write
-port is accepted and no buffer entry leaves (design review finding T1).
+Cycle k + 1 is the registered window (design review finding V1). The lanes
+do not know of the kill yet, so a write of a killed tag accepted in k can
+enter a queue, a queue head of a killed tag can write its bank untrimmed,
+and a save of a killed tag can win its bank. Each such case is undone:
+
+- A write that reaches a bank in k + 1 has its group's old word in the log
+  or on its way there. A save that read the bank up to k + 1 lands up to
+  k + 2 and turns restore-pending with the live entries, with only the
+  ``kill_be`` bytes for the faulting tag's ``kill_group``.
+- A save that wins in k + 1 reads the bank in k + 2, while its head is
+  dropped or trimmed, so it has nothing to restore. The log drops it.
+- A queue entry of a killed tag is dropped in k + 2, before it can write.
+- The killed tags' reservations are released in k + 2, the cycle in which
+  their last saves land.
+
+Every pending entry is therefore in the log in k + 3. Rollback done
+(``rb_done``) follows the log's kill by one cycle, in k + 3, three cycles
+after the handshake as before. The scoreboard counts the same window itself
+from its kill flop, RB_LATENCY cycles after ``kill_valid``, so the write
+hold comes from its own flops and not from the lanes.
+
+While the kill is recorded and until rollback done, no write port is
+accepted and no buffer entry leaves (design review finding T1).
 ``s_iss_ready`` is low over the same span and rises in the cycle after
 ``rb_done``. ``s_kill_ready`` stays low until ``drain_busy`` falls as well.
 Writes of older instructions go on during the drain, behind the restores of
@@ -281,8 +319,12 @@ flight, or such an entry would never leave and ``tag_busy[T]`` would hold
 issue for good.
 
 Commit takes the same route. A commit in cycle c reaches the lanes as
-``cmt_valid`` and ``cmt_tag`` in c + 1, in order with any kill. A commit that
-names the tag killed in the same cycle is ERR_COMMIT and is not sent.
+``cmt_valid`` and ``cmt_tag`` in c + 1, in order with any kill, and the lanes
+act on it in c + 2. A commit that names the tag killed in the same cycle is
+ERR_COMMIT and is not sent. The undo log counts a commit's release in the
+room of that cycle and no longer holds the committed tag in ``tag_held``, so
+the release still shows in ``s_iss_ready`` in c + 3 and a retired tag can be
+issued again in the cycle after its slot frees.
 
 Lane signals
 ~~~~~~~~~~~~
@@ -298,10 +340,10 @@ wr_save         in    NW                      the write needs a save
 wr_group        in    NW x GRP_W              destination group J of the write
 ld_save         in    1                       the pushed return needs a save
 cmt_valid       in    1                       commit, one cycle after the
-                                              handshake
+                                              handshake, registered in the lane
 cmt_tag         in    3
 kill_valid      in    1                       rollback, one cycle after the
-                                              handshake
+                                              handshake, registered in the lane
 kill_tag        in    3                       T
 kill_fault      in    1                       the rollback is a fault
 kill_set        in    8                       T and every younger tag in flight
@@ -315,8 +357,7 @@ reserve_need    in    NSUB x UNDO_CNT_W       exact body groups per sub-log
 reserve_room    out   NSUB x UNDO_CNT_W       free entries per sub-log, from flops
 rb_busy         out   1                       rollback running
 rb_done         out   1                       rollback done, one-cycle pulse
-drain_busy      out   1                       restores pending or a rolled-back
-                                              save on its way
+drain_busy      out   1                       restores pending
 tag_held        out   8                       the tag has a live undo entry or a
                                               save on its way
 perf_drain      out   1                       a restore is written
@@ -573,8 +614,8 @@ xl_row                in    2 x ROW_W
 xl_age                in    3                one age rank for both
 xl_grant              out   2                grants, stage 1
 xl_rd_data            out   2 x 64           merged word, t + 3, no valid
-save_req              in    BANKS            save of the bank's queue head, from
-                                             dvr_wrbuf
+save_req              in    BANKS            save picked by dvr_undo for the
+                                             bank's next queue head
 save_row              in    BANKS x ROW_W
 save_age              in    BANKS x 3        age rank of the save's tag
 save_win              out   BANKS            the save won its bank, stage 1
@@ -601,7 +642,9 @@ tie and never beats an urgent request. A save never wins over a cross-lane
 request. A bank won by a save is read in stage 2 at ``save_row`` and steers
 no port, and the old word is on ``bank_rd_data`` in stage 3, where the undo
 log takes it. ``save_win`` depends on the read requests of the same cycle,
-like ``rd_grant``.
+like ``rd_grant``, and it goes only into flops: the log's read stage, the
+write buffer's grant flop and stage 1, and the enable of the drain's RAM
+read.
 
 The wait bounds are as follows.
 
@@ -671,13 +714,14 @@ kill_fault            in    1
 kill_set              in    8
 kill_group            in    GRP_W
 kill_be               in    8                this lane's restored bytes
-save_req              out   BANKS            the queue head asks for a save
+save_req              out   BANKS            the next cycle's head asks for a
+                                             save
 save_tag              out   BANKS x 3
 save_row              out   BANKS x ROW_W
 save_group            out   BANKS x GRP_W
-save_age              out   BANKS x 3        age rank of the head's tag
-save_grant            in    BANKS            from dvr_undo, the head writes in
-                                             the next cycle
+save_age              out   BANKS x 3        age rank of its tag
+save_grant            in    BANKS            the save won its bank, the head
+                                             writes in the next cycle
 restore_valid         in    BANKS            restore offered by dvr_undo
 restore_row           in    BANKS x ROW_W
 restore_data          in    BANKS x 64
@@ -687,13 +731,18 @@ restore_ready         out   BANKS            the restore is written now
 
 Every queue and buffer entry carries its save flag and destination group. A
 head without its flag writes the bank in the cycle it reaches the head. A head
-with its flag raises ``save_req`` and waits, and the queue behind it waits.
-Once the save is granted, the head writes and leaves in the next cycle, which
-is the cycle the save reads the old word. A restore offered by ``dvr_undo`` is
-written ahead of the head. The one exception is a granted head's write cycle,
-when ``restore_ready`` is low and the restore waits a cycle. Since the undo
-log grants no save to a bank offered a restore, a restore waits at most one
-cycle.
+with its flag waits, and the queue behind it waits, until its save is
+granted, and then writes and leaves in the next cycle, which is the cycle the
+save reads the old word. ``save_req`` names the entry that will be the head
+in the next cycle: the head when it stays, or the entry behind it when the
+head writes or leaves now. The save of a head that stays for its save is
+thus asked for again, and the save of the next entry is asked for while the
+head writes, so saved writes follow each other at one per cycle. An entry
+that enters an empty queue asks in the cycle after and writes one cycle
+later. A restore offered by ``dvr_undo`` is written ahead of the head. The
+log never offers one in a granted head's write cycle, so ``restore_ready``
+is high whenever a restore is offered, and the low ``restore_ready`` after a
+grant only guards that rule.
 
 Commit clears the save flags of its tag. A kill drops every entry of a tag in
 ``kill_set`` and blocks the bank write of such a head in that cycle. For the
@@ -702,17 +751,18 @@ entries of ``kill_group`` lose their ``kill_be`` bytes (in the head's write of
 that cycle as well), and every save flag is cleared. The same rules apply to a
 write or return pushed in that cycle. A dropped push takes no queue or buffer
 entry, so ``tb_alloc`` stays low for it. A dropped queue entry keeps its place
-until it reaches the head and leaves in one cycle without a write.
+until it reaches the head and leaves in one cycle without a write. These
+inputs come from the lane's own registers.
 
-``save_req`` is not raised for a tag killed in that cycle or for a bank that
-is offered a restore, so that no read slot goes to a save the log would
-refuse. ``tag_busy`` also covers a granted save until the cycle it lands, two
-cycles after the grant.
+``save_req`` is not raised for an entry dropped in that cycle or whose flag
+that cycle's commit or fault clears. ``tag_busy`` also covers a granted save
+until the cycle it lands, two cycles after the grant, under the tag of the
+head that was written with it.
 
 ``tag_busy``, ``tb_valid``, ``tb_tag``, ``tb_group``, ``tb_last`` and
 ``restore_ready`` depend only on flops. ``tb_alloc`` depends on ``ld_push``,
-the kill inputs and flops, and ``save_req`` on the kill and restore inputs and
-flops. ``tb_leave`` depends on the write-port requests of the same cycle. An
+the kill inputs and flops, and ``save_req`` on the kill, commit and restore
+inputs and flops. ``tb_leave`` depends on the write-port requests of the same cycle. An
 accepted write enters its bank queue at the end of the cycle and a pushed
 return enters the buffer at the end of the cycle. Several entries can leave in
 one cycle, one per bank.
@@ -728,14 +778,18 @@ outputs of the three units. The ports of table "Lane signals" go to
 ``g_bank[b].u_bank`` and units are ``u_rdarb``, ``u_wrbuf`` and ``u_undo``.
 The top names lanes ``g_lane[l].u_lane``.
 
-The save request of each queue head goes to ``dvr_rdarb``, and ``dvr_undo``
-sees it only once it has won the bank's read slot. The grant of the undo log
-goes back to ``dvr_wrbuf``. A slot won by a save that the log then refuses is
-lost bandwidth, and nothing more. The bank outputs feed both the read stage 3
-and the undo log's ``save_data``, and the restores of the log go to the bank
-write path of ``dvr_wrbuf``. ``reserve_fit``, ``reserve_over`` and
-``perf_stall`` of ``dvr_undo`` are not used in the lane, because the
-scoreboard forms issue readiness and ERR_UNDO from ``reserve_room``.
+The lane registers ``cmt_valid``, ``cmt_tag`` and the kill inputs once
+(``cmt_valid_reg``, ``kill_valid_reg`` and so on, reset for the valid bits),
+and ``dvr_wrbuf`` and ``dvr_undo`` take only the registered copies. The save
+request of the next head of each queue goes to ``dvr_undo``, whose pick
+(``save_pick``) goes to ``dvr_rdarb`` as its ``save_req``. The arbiter's
+``save_win`` goes back to the log's read stage and to ``dvr_wrbuf`` as
+``save_grant``. A pick that loses its bank is asked for again in the next
+cycle. The bank outputs feed both the read stage 3 and the undo log's
+``save_data``, and the restores of the log go to the bank write path of
+``dvr_wrbuf``. ``reserve_fit``, ``reserve_over`` and ``perf_stall`` of
+``dvr_undo`` are not used in the lane, because the scoreboard forms issue
+readiness and ERR_UNDO from ``reserve_room``.
 
 dvr_undo
 ~~~~~~~~
@@ -758,69 +812,78 @@ and ``reserve_fit`` when every count fits the room of its sub-log. At the
 handshake (``reserve_take``) the counts are kept per tag and sub-log, and the
 tag is open until its commit or rollback. A save that lands live turns one
 reserved entry into a live one, and commit, kill and fault release the rest.
-The room of a sub-log is SUB_DEPTH less its live and pending entries, its
-reservations and a rolled-back save on its way. It is registered, so an entry
-freed in one cycle shows in the room two cycles later, while a reservation
-made in one cycle is already counted in the next. The room is therefore a
-lower bound, and a save never waits for space.
+The room of a sub-log is SUB_DEPTH less its live and pending entries and its
+reservations. It is registered, so an entry freed in one cycle shows in the
+room two cycles later, while a reservation made in one cycle is already
+counted in the next. The room is therefore a lower bound, and a save never
+waits for space. A commit is the exception: its live entries and its
+reservations are left out of the count in the commit's own cycle, because
+the commit reaches the log two cycles after its handshake and the release
+must show in the third.
 
-A queue head whose write needs a save raises ``save_req`` with its tag, row
-and group. In the lane the request reaches the log only once it has won its
-bank's read slot. We grant one save per sub-log and cycle, and banks that
-share a sub-log take turns. No save is granted to a row with a restore
-pending, to a bank that is offered a restore, because the restore goes ahead
-of the queue head, or to a tag in ``kill_set`` of that cycle. A save granted in
-cycle s - 1 reads its row in cycle s while the head writes it, so the read
-returns the old word, and the word arrives on ``save_data`` in s + 1. The save
-then lands live in the lowest free entry. It is dropped if its tag has
-committed or is not open, and it lands restore-pending if its tag was rolled
-back while it was on its way. Commit frees the live entries of its tag in the
-same cycle.
+The queue entry that will write its bank in the next cycle raises
+``save_req`` with its tag, row and group when its write needs a save. We pick
+one save per sub-log and cycle (``save_pick``), from flops only, and banks
+that share a sub-log take turns, the turn moving on at every pick. No save is
+picked for a row with a restore pending or for a tag in ``kill_set`` of that
+cycle. The read arbiter then decides whether the pick wins its bank's read
+slot, and ``save_win`` sets the valid bit of the read stage, whose other
+fields take the pick in any case. A save that wins in cycle s - 1 reads its
+row in cycle s while the head writes it, so the read returns the old word,
+and the word arrives on ``save_data`` in s + 1. The save then lands live in
+the lowest free entry. It is dropped if its tag has committed or is not
+open.
 
-``kill_valid`` is a rollback that the scoreboard has accepted, and
-``kill_set`` holds T and every younger tag in flight. In that cycle every live
-entry of those tags turns restore-pending, and so do the save that lands and
-the save that reads its bank in that cycle. For a fault of T at element i the scoreboard
-also sends the group that holds byte i x EEW / 8 of T's destination (byte
-i / 8 for EEW 1) as ``kill_group``, and as ``kill_be`` this lane's slice of
-that group's bytes from that byte up. It forms both like the write byte
-enables, so the lanes need no lane number. T's entries of lower groups are
-freed, since those bytes are now permanent, and T's entry of ``kill_group``
-restores only the ``kill_be`` bytes. A save of T for a lower group that reads
-its bank in the fault cycle is dropped.
+``kill_valid`` is a rollback that the scoreboard has accepted, registered in
+the lane, two cycles after the handshake. ``kill_set`` holds T and every
+younger tag in flight. In that cycle every live entry of those tags turns
+restore-pending, and so does the save that lands in that cycle, whose head
+wrote the bank before the lanes knew of the kill. The save that reads its
+bank in that cycle is dropped, because its head is dropped or trimmed in the
+same cycle and has written nothing it would restore. For a fault of T at
+element i the scoreboard also sends the group that holds byte i x EEW / 8 of
+T's destination (byte i / 8 for EEW 1) as ``kill_group``, and as ``kill_be``
+this lane's slice of that group's bytes from that byte up. It forms both like
+the write byte enables, so the lanes need no lane number. T's entries of
+lower groups are freed, since those bytes are now permanent, and T's entry of
+``kill_group`` restores only the ``kill_be`` bytes.
 
-Rollback done (``rb_done``) comes RB_LATENCY (2) cycles after ``kill_valid``,
-when the save granted in the cycle before it has landed. No save of a
-rolled-back tag is granted in the ``kill_valid`` cycle itself, which keeps
-the figure at 2 with the two-cycle save path. From then on
-each sub-log reads one pending entry per cycle from its RAM, youngest tag
-first (the highest rank tag - T mod 8), and offers it to its bank in the next
-cycle. A restore is held until ``restore_ready``, and its entry is freed when
-it is taken. Its byte enables leave out the bytes that an older pending restore
-of the same word will write, so every byte ends with its oldest saved value.
-With ``restore_ready`` high the drain takes as many cycles as the most crowded
-sub-log has restores. Reads never meet a row with a restore pending, as
-section "Speculation" shows, so the log offers them no lookup. Its own save
-grant still checks the row of every save against the pending entries and a
-rolled-back save on its way.
+Rollback done (``rb_done``) comes one cycle after ``kill_valid``, when every
+entry of the rollback is pending, and ``rb_busy`` covers both cycles. From
+then on each sub-log reads one pending entry per cycle from its RAM, youngest
+tag first (the highest rank tag - T mod 8), and offers it to its bank in the
+next cycle. The read skips a cycle in which a save of the entry's bank wins,
+since that save has the bank's next write. A restore is held until
+``restore_ready``, and its entry is freed when it is taken. Its byte enables
+leave out the bytes that an older pending restore of the same word will
+write, so every byte ends with its oldest saved value. With ``restore_ready``
+high and no save winning a bank of the sub-log, the drain takes as many
+cycles as the most crowded sub-log has restores. Reads never meet a row with
+a restore pending, as section "Speculation" shows, so the log offers them no
+lookup. Its own save pick still checks the row of every save against the
+pending entries.
 
 The neighbouring units must keep these rules:
 
 - The write queues drop the queued writes of rolled-back tags at the kill.
   At a fault they trim T's writes to the bytes below i and clear their save
   requests, and at a commit they clear the save requests of its tag.
-- A head that needs a save writes only in the cycle after its save is
-  granted. No other head writes while its bank is offered a restore.
+- A head that needs a save writes only in the cycle after its save wins,
+  and then it does write unless it is dropped. No other head writes while
+  its bank is offered a restore.
+- ``save_win`` implies ``save_pick`` of the same bank.
 - A kill is sent only while ``rb_busy`` and ``drain_busy`` are low, and a
   faulted tag is issued again only once its ``tag_held`` bit is low.
 - A tag issued again while entries of its old instance are pending asks for
   no save until the drain ends.
 
 Reset clears every control flop and leaves the RAMs as they are, so a rollback
-or a drain cut by reset is abandoned. ``save_grant`` depends on ``save_req``
-and ``save_row`` of the same cycle, ``reserve_fit``, ``reserve_over`` and
-``perf_stall`` on the reservation inputs, and ``perf_drain`` on
-``restore_ready``. Every other output comes from flops. Counts are UNDO_CNT_W = max(GRP_W,
+or a drain cut by reset is abandoned. ``save_pick`` depends on ``save_req``,
+``save_tag``, ``save_row`` and the kill inputs of the same cycle,
+``reserve_fit``, ``reserve_over`` and ``perf_stall`` on the reservation
+inputs, ``perf_drain`` on ``restore_ready``, ``rb_busy`` on ``kill_valid``
+and ``tag_held`` on the commit inputs.
+Every other output comes from flops. Counts are UNDO_CNT_W = max(GRP_W,
 log2 SUB_DEPTH) + 1 bits wide.
 
 ====================  ====  =====================  ===================================
@@ -848,16 +911,17 @@ kill_be               in    8                      this lane's restored bytes of
 rb_busy               out   1                      rollback running, the rollback
                                                    performance event
 rb_done               out   1                      rollback done, one-cycle pulse
-drain_busy            out   1                      an entry is pending or a
-                                                   rolled-back save on its way
-save_req              in    BANKS                  queue head needs a save
+drain_busy            out   1                      an entry is pending
+save_req              in    BANKS                  next cycle's queue head needs a
+                                                   save
 save_tag              in    BANKS x 3
 save_row              in    BANKS x ROW_W
 save_group            in    BANKS x GRP_W          destination group J of the write
-save_grant            out   BANKS                  save taken, the head writes in
-                                                   the next cycle
+save_pick             out   BANKS                  save picked, to the read arbiter
+save_win              in    BANKS                  the pick won its bank, the head
+                                                   writes in the next cycle
 save_data             in    BANKS x 64             bank read data, two cycles
-                                                   after the grant
+                                                   after the win
 restore_valid         out   BANKS                  restore offered
 restore_row           out   BANKS x ROW_W
 restore_data          out   BANKS x 64

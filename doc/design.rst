@@ -154,9 +154,9 @@ Two 8 x 8 bit matrices hold the order. ``tb_before`` records arrival order
 over all entries and ``tb_ahead`` records it only between entries of one tag
 and group. Both are written at the push. The oldest tag of a bank is found
 with a tag-order matrix built from the previous cycle's ``head_tag``, which
-the buffer keeps in a flop. Every tag held in the buffer was in flight in
-that cycle, and the order of such tags does not change when the head moves
-on. The current ``head_tag`` only forms the nominee's rank (its tag less the
+the buffer keeps in a flop. The head never moves past a tag that still has
+an entry in the buffer, so the order of the tags held is the same under
+either head. The current ``head_tag`` only forms the nominee's rank (its tag less the
 head), which is compared with the write-port ranks, so the head crosses the
 block into the bank pick through one 3-bit subtract.
 

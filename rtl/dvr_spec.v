@@ -340,9 +340,9 @@ module dvr_spec #(
   end
 
   // ROLLBACK WINDOW
-  // Rollback done comes a fixed RB_LATENCY cycles after the kill reaches the
-  // lanes, so the scoreboard counts the window itself. The write hold then
-  // comes from local flops instead of the lanes' rollback state.
+  // Rollback done comes a fixed RB_LATENCY cycles after kill_valid goes to
+  // the lanes, so the scoreboard counts the window itself. The write hold
+  // then comes from local flops instead of the lanes' rollback state.
   wire rb_window = kill_valid_reg | (rb_count_reg != {RB_W{1'b0}});
 
   wire undo_dest = s_iss_spec & s_iss_vd_en;

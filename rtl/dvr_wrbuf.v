@@ -277,9 +277,9 @@ module dvr_wrbuf #(
 
   // TAG ORDER
   // The order of the buffer's tags comes from the previous cycle's head, so
-  // the head tag reaches the bank pick only through the nominee's rank. A
-  // tag held in the buffer was in flight in that cycle, and the order of
-  // such tags does not change when the head moves on.
+  // the head tag reaches the bank pick only through the nominee's rank. The
+  // head never moves past a tag that still has an entry here, so the order
+  // of the tags held is the same under either head.
   reg [TAG_W-1:0] head_last_reg;
   reg [NSLOT*NSLOT-1:0] tag_older;  // bit s*NSLOT+t: tag s older than tag t
 

@@ -6,13 +6,20 @@
 -- queues, and saves in three cycles. A queue head that needs a save asks
 -- for its bank's read slot in cycle s - 1, where it loses to an older port
 -- read and beats a younger one, the bank reads the row and the head writes
--- it in s, and the old word lands in s + 1. The scoreboard takes commit,
--- kill and fault at the handshake (the killed slots are freed and the next
--- tag is set back), and the queues and sub-logs act on them one cycle
--- later. No write is accepted from the kill handshake to rollback done, and
--- issue and the next kill wait for the drain. From the cycle after rollback
--- done the drain writes one restore or skip per sub-log per cycle, youngest
--- first, ahead of every head without a grant. Also covered: the reissue of
+-- it in s, and the old word lands in s + 1. With one entry per queue the
+-- head is also the entry that will be the head in the next cycle, for
+-- which the save is asked. A save may be granted while the drain writes its
+-- bank, and the drain skips the bank in the granted head's write cycle. The
+-- scoreboard takes commit, kill and fault at the handshake (the killed
+-- slots are freed and the next tag is set back), records them, and the
+-- lanes register them again, so the queues and sub-logs act on them two
+-- cycles later. In between, a head of a killed tag still writes and a save
+-- of it is still granted; a save whose head the lanes drop or trim as it
+-- reads the bank is dropped. No write is accepted from the kill handshake
+-- to rollback done, one cycle after the lanes' kill, and issue and the next
+-- kill wait for the drain. From the cycle after rollback done the drain
+-- writes one restore or skip per sub-log per cycle, youngest first, ahead
+-- of every head without a grant. Also covered: the reissue of
 -- a faulted tag, and the read path's bypass merge of queued writes with the
 -- bank read a cycle after the grant. Reads are not held by pending
 -- restores, and every read asserts that its row has none.
@@ -33,7 +40,7 @@
 --
 -- The lanes drop the queued writes of killed tags before the save
 -- arbitration of the cycle in which they take the kill, so no save of a
--- killed tag is granted in that cycle.
+-- killed tag is granted from that cycle on.
 --
 -- A group holds one element of one bit, so a fault at element 1 keeps group
 -- 0. The reference holds what no rollback can undo, as in message.m.
@@ -46,7 +53,7 @@ const
   NBANK: 2;
   LOGCAP: 1;                            -- entries per sub-log
   QDEPTH: 1;                            -- write queue entries per bank
-  RB_LATENCY: 2;                        -- cycles from the lanes' kill to rollback done
+  RB_LATENCY: 1;                        -- cycles from the lanes' kill to rollback done
   NVALUE: 1;                            -- 1 writes only ones, 2 adds zeros
   NONSPEC: false;                       -- non-speculative instructions
   DISABLED_WRITES: false;               -- writes with the element disabled
@@ -58,7 +65,7 @@ const
   -- restores hold one bank while an older writer and a reader are in
   -- flight, which takes four tags and LOGCAP 2 (message.m shows the race).
   READ_MERGES_QUEUE: true;              -- read merges the queued writes of its row
-  -- The last killed save lands in the cycle after the lanes take the kill,
+  -- The last killed save lands in the cycle the lanes take the kill,
   -- before rollback done, and the drain starts after rollback done, so this
   -- switch finds nothing here (message.m shows the race).
   DRAIN_WAITS_SAVES: true;              -- drain waits for killed saves in flight
@@ -143,7 +150,7 @@ type
     data: bit_t;
   end;
 
-  kill_flop_t: record                   -- scoreboard to lanes, one cycle late
+  kill_flop_t: record                   -- scoreboard or lane register of a kill
     valid: boolean;
     fault: boolean;
     low: index_t;
@@ -162,7 +169,9 @@ var
   slot: array[tag_t] of slot_t;
   next_tag: tag_t;
   kill_tag: tag_t;
-  kill_flop: kill_flop_t;
+  kill_wait: kill_flop_t;               -- the scoreboard's flop
+  kill_flop: kill_flop_t;               -- the lanes' register, acted on
+  commit_wait: commit_flop_t;
   commit_flop: commit_flop_t;
   rollback_count: delay_t;              -- rb_busy while not 0
   bank: array[word_t] of bit_t;
@@ -234,7 +243,19 @@ end;
 
 function rolling_back(): boolean;
 begin
-  return kill_flop.valid | rollback_count > 0;
+  return kill_wait.valid | kill_flop.valid | rollback_count > 0;
+end;
+
+-- The kill the lanes have still to act on, in either register
+function kill_ahead(): kill_flop_t;
+begin
+  if kill_flop.valid then return kill_flop; endif;
+  return kill_wait;
+end;
+
+function commit_ahead(t: tag_t): boolean;
+begin
+  return (commit_flop.valid & commit_flop.tag = t) | (commit_wait.valid & commit_wait.tag = t);
 end;
 
 function word_queued(w: word_t): boolean;
@@ -296,10 +317,10 @@ end;
 -- A live entry or save whose tag the lanes have not yet seen committed or
 -- rolled back
 function owned(t: tag_t): boolean;
+var k: kill_flop_t;
 begin
-  return (slot[t].state = INFLIGHT & !permanent(t))
-         | (commit_flop.valid & commit_flop.tag = t)
-         | (kill_flop.valid & kill_flop.set[t]);
+  k := kill_ahead();
+  return (slot[t].state = INFLIGHT & !permanent(t)) | commit_ahead(t) | (k.valid & k.set[t]);
 end;
 
 -- HAZARDS
@@ -353,7 +374,7 @@ begin
            & (slot[t].has_src -> slot[t].next_read = NGROUP)
            & !queued_of(t) & !saving(t);
   elsif slot[t].state = FAULTED then
-    return !kill_flop.valid & !queued_of(t) & !saving(t)
+    return !kill_wait.valid & !kill_flop.valid & !queued_of(t) & !saving(t)
            & forall w: word_t do entries_of(t, w) = 0 end;
   else
     return false;
@@ -421,12 +442,14 @@ end;
 -- (commit or a kept group), restore it (kill), or roll it back if t is
 -- killed later. An entry without an owner is left to its own invariant.
 function live_class(t: tag_t; w: word_t): class_t;
+var k: kill_flop_t;
 begin
-  if kill_flop.valid & kill_flop.set[t] then
-    if kill_flop.fault & t = kill_tag & w % NGROUP < kill_flop.low then return 0; endif;
+  k := kill_ahead();
+  if k.valid & k.set[t] then
+    if k.fault & t = kill_tag & w % NGROUP < k.low then return 0; endif;
     return 1;
   endif;
-  if !owned(t) | (commit_flop.valid & commit_flop.tag = t) then return 0; endif;
+  if !owned(t) | commit_ahead(t) then return 0; endif;
   return 2;
 end;
 
@@ -534,7 +557,7 @@ begin
   end;
 end;
 
--- Commit as the lanes see it, a cycle after the handshake.
+-- Commit as the lanes see it, two cycles after the handshake.
 procedure lane_commit(t: tag_t; var landing: saves_t; var granted: picks_t);
 begin
   if slot[t].state = INFLIGHT & slot[t].has_dst then
@@ -580,12 +603,11 @@ begin
         landing[b].valid := false;
       endif;
     endif;
+    -- The save reading its bank now belongs to a head that is dropped or
+    -- trimmed now, so it has nothing to restore.
     if granted[b].valid & granted[b].tag = t then
-      if granted[b].word % NGROUP >= low then
-        granted[b].killed := true;
-      else
-        granted[b].drop := true;
-      endif;
+      if granted[b].word % NGROUP >= low then granted[b].killed := true; endif;
+      granted[b].drop := true;
     endif;
   end;
 end;
@@ -659,6 +681,7 @@ procedure cycle(
   var asking: array[bank_t] of boolean;
   var commit_tag: tag_t;
   var found: boolean;
+  var pending_at_start: array[word_t] of boolean;
   var reading: boolean;
   var read_word: word_t;
   var read_expect: bit_t;
@@ -675,6 +698,7 @@ procedure cycle(
       busy[c] := false;
       for i: entry_t do free_at_start[c][i] := undo[c][i].state = FREE; end;
     end;
+    for v: word_t do pending_at_start[v] := word_pending(v); end;
 
     -- LANE COMMIT AND KILL
     if commit_flop.valid then
@@ -695,6 +719,18 @@ procedure cycle(
       kill_flop.valid := false;
       rollback_count := RB_LATENCY;
       set_rollback := true;
+    endif;
+
+    -- The lanes register the scoreboard's commit and kill
+    if commit_wait.valid then
+      commit_flop := commit_wait;
+      undefine commit_wait;
+      commit_wait.valid := false;
+    endif;
+    if kill_wait.valid then
+      kill_flop := kill_wait;
+      undefine kill_wait;
+      kill_wait.valid := false;
     endif;
 
     -- SAVE READS AND GRANTED WRITES
@@ -776,10 +812,12 @@ procedure cycle(
 
     -- READ SLOT ARBITRATION
     -- A save asks for the read slot of its bank in the cycle before it
-    -- writes. It loses to an older port read and wins over a younger one.
+    -- writes, also while the drain writes the bank. It loses to an older
+    -- port read and wins over a younger one. The log checks pending rows
+    -- from its flops, so a restore written now still holds its row.
     for c: bank_t do
-      asking[c] := !busy[c] & !granted[c].valid & queue[c].count > 0
-                   & queue[c].entry[0].save & !word_pending(queue[c].entry[0].word);
+      asking[c] := !granted[c].valid & queue[c].count > 0
+                   & queue[c].entry[0].save & !pending_at_start[queue[c].entry[0].word];
     end;
     reading := false;
     if read_req then
@@ -803,16 +841,21 @@ procedure cycle(
     endif;
 
     -- SAVE GRANTS
+    -- Until the lanes take a kill or commit, a save of its tag is still
+    -- granted. It is dropped or lands restore-pending later.
     for c: bank_t do
       if asking[c] then
         entry := queue[c].entry[0];
-        assert slot[entry.tag].state = INFLIGHT & slot[entry.tag].spec
-               & !slot[entry.tag].committed "save of a settled tag";
-        assert slot[entry.tag].held[entry.word % NGROUP] "save without a reservation";
+        assert (slot[entry.tag].state = INFLIGHT & slot[entry.tag].spec
+                & (!slot[entry.tag].committed | commit_ahead(entry.tag)))
+               | (kill_wait.valid & kill_wait.set[entry.tag]) "save of a settled tag";
         assert entries_of(entry.tag, entry.word) = 0
                & !(landing[c].valid & landing[c].tag = entry.tag & landing[c].word = entry.word)
                "second save of one (tag, group)";
-        slot[entry.tag].held[entry.word % NGROUP] := false;
+        if slot[entry.tag].state = INFLIGHT then
+          assert slot[entry.tag].held[entry.word % NGROUP] "save without a reservation";
+          slot[entry.tag].held[entry.word % NGROUP] := false;
+        endif;
         pick[c].valid := true;
         pick[c].tag := entry.tag;
         pick[c].word := entry.word;
@@ -839,22 +882,22 @@ procedure cycle(
           endif;
         end;
       endif;
-      commit_flop.valid := true;
-      commit_flop.tag := commit_tag;
+      commit_wait.valid := true;
+      commit_wait.tag := commit_tag;
     endif;
 
     -- KILL AND FAULT
     -- The scoreboard frees the slots at the handshake. The queues and logs
-    -- act on the recorded kill in the next cycle.
+    -- act on the recorded kill two cycles later.
     if kill_req != 0 then
       first := age(kill_target);
-      kill_flop.valid := true;
-      kill_flop.fault := kill_req = 2;
-      kill_flop.low := (kill_req = 2) ? fault_index : 0;
+      kill_wait.valid := true;
+      kill_wait.fault := kill_req = 2;
+      kill_wait.low := (kill_req = 2) ? fault_index : 0;
       for a: age_t do
         x := (next_tag + a) % NTAG;
-        kill_flop.set[x] := a >= first & slot[x].state = INFLIGHT;
-        if kill_flop.set[x] then
+        kill_wait.set[x] := a >= first & slot[x].state = INFLIGHT;
+        if kill_wait.set[x] then
           if x = kill_target & kill_req = 2 then
             if slot[x].has_dst & slot[x].spec then
               for g: group_t do
@@ -979,8 +1022,12 @@ begin
   for t: tag_t do vacate(t); end;
   next_tag := 0;
   undefine kill_tag;
+  undefine kill_wait;
+  kill_wait.valid := false;
   undefine kill_flop;
   kill_flop.valid := false;
+  undefine commit_wait;
+  commit_wait.valid := false;
   undefine commit_flop;
   commit_flop.valid := false;
   rollback_count := 0;
@@ -1009,7 +1056,7 @@ invariant "architectural state matches the reference"
   forall w: word_t do !word_queued(w) -> settled_ok(w) end;
 
 invariant "quiet block holds the reference"
-  (forall t: tag_t do slot[t].state = VACANT end & !draining() & !kill_flop.valid
+  (forall t: tag_t do slot[t].state = VACANT end & !draining() & !rolling_back()
    & forall b: bank_t do queue[b].count = 0 & !save[b].valid end)
   -> forall w: word_t do bank[w] = reference[w] end;
 
@@ -1046,7 +1093,7 @@ invariant "oldest instruction can move"
     -> (oldest_uncommitted(t) | retire_ok(t) | read_ok(t)
         | exists g: group_t do write_ok(t, g) end
         | exists b: bank_t do queue[b].count > 0 | pick[b].valid | save[b].valid end
-        | draining() | rolling_back() | commit_flop.valid)
+        | draining() | rolling_back() | commit_flop.valid | commit_wait.valid)
   end;
 
 invariant "issue can resume"

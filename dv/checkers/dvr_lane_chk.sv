@@ -28,9 +28,17 @@ module dvr_lane_chk #(
     bank_wr_en,
     bank_wr_row,
     kill_valid_reg,
+    kill_set_reg,
+    cmt_valid_reg,
+    cmt_tag_reg,
+    reserve_take,
+    reserve_tag,
     save_req,
+    save_tag,
+    save_group,
     save_pick,
-    save_win
+    save_win,
+    restore_valid
 );
   `include "dvr_defs.vh"
 
@@ -55,9 +63,38 @@ module dvr_lane_chk #(
   input logic [BANKS-1:0] bank_wr_en;
   input logic [BANKS*ROW_W-1:0] bank_wr_row;
   input logic kill_valid_reg;
+  input logic [NSLOT-1:0] kill_set_reg;
+  input logic cmt_valid_reg;
+  input logic [TAG_W-1:0] cmt_tag_reg;
+  input logic reserve_take;
+  input logic [TAG_W-1:0] reserve_tag;
   input logic [BANKS-1:0] save_req;
+  input logic [BANKS*TAG_W-1:0] save_tag;
+  input logic [BANKS*GRP_W-1:0] save_group;
   input logic [BANKS-1:0] save_pick;
   input logic [BANKS-1:0] save_win;
+  input logic [BANKS-1:0] restore_valid;
+
+  // SAVED GROUPS
+  // Groups of each tag whose save has won its bank since the tag's
+  // reservation. The lanes' commit and kill end the instance.
+  logic [NSLOT*NGRP-1:0] saved;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      saved <= '0;
+    end else begin
+      for (int t = 0; t < NSLOT; t++) begin
+        if ((kill_valid_reg && kill_set_reg[t]) || (cmt_valid_reg && cmt_tag_reg == TAG_W'(t)) ||
+            (reserve_take && reserve_tag == TAG_W'(t))) begin
+          saved[t*NGRP+:NGRP] <= '0;
+        end
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        if (save_win[b]) saved[{save_tag[b*TAG_W+:TAG_W], save_group[b*GRP_W+:GRP_W]}] <= 1'b1;
+      end
+    end
+  end
 
   // BANK ROWS
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -87,6 +124,13 @@ module dvr_lane_chk #(
     // in that cycle blocks the write.
     a_save_won_bank :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_win[b] |-> save_pick[b] && save_req[b]);
+    // A save that wins has its bank's next write, so the restore drain
+    // offers nothing there in that cycle, and a (tag, group) wins a save once
+    a_save_reserves_write :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_win[b] |=> !restore_valid[b]);
+    a_one_save_per_group :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        save_win[b] |-> !saved[{save_tag[b*TAG_W+:TAG_W], save_group[b*GRP_W+:GRP_W]}]);
     a_save_read_with_write :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         save_win[b] |=> bank_rd_en[b] &&

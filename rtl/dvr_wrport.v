@@ -134,7 +134,6 @@ module dvr_wrport #(
   // ENTRIES
   reg [NENT-1:0] ent_valid_reg;
   reg [NENT*NENT-1:0] ent_before_reg;  // bit i*NENT+j: i arrived before j
-  reg [NENT*NENT-1:0] ent_ahead_reg;  // the same, for one tag and group only
   reg [NENT*TAG_W-1:0] ent_tag_reg;
   reg [NENT*GRP_W-1:0] ent_group_reg;
   reg [NENT-1:0] ent_last_reg;
@@ -228,8 +227,8 @@ module dvr_wrport #(
 
   // ENTRY CHECKS
   // Every entry is checked from its flops in every cycle. An entry waits
-  // while a rollback holds the writes, while the restore drain holds its
-  // tag, and behind an earlier write of its tag and group.
+  // while a rollback holds the writes and while the restore drain holds its
+  // tag.
   wire [NENT-1:0] ent_waw;
   wire [NENT-1:0] ent_war;
   reg [NENT-1:0] ent_killed;
@@ -269,17 +268,9 @@ module dvr_wrport #(
 
   always @* begin : p_check
     integer e;
-    integer f;
     reg [TAG_W-1:0] tag;
-    reg behind;
     for (e = 0; e < NENT; e = e + 1) begin
       tag = ent_tag_reg[e*TAG_W+:TAG_W];
-      behind = 1'b0;
-      for (f = 0; f < NENT; f = f + 1) begin
-        if (ent_valid_reg[f] && ent_ahead_reg[f*NENT+e]) begin
-          behind = 1'b1;
-        end
-      end
 
       // A slot that retired since the handshake is no longer in flight.
       if (!valid[tag]) begin
@@ -294,7 +285,7 @@ module dvr_wrport #(
 
       ent_rank[e*TAG_W+:TAG_W] = rank[tag*TAG_W+:TAG_W];
       ent_killed[e] = ent_valid_reg[e] & kill_free[tag];
-      ent_checked[e] = ent_valid_reg[e] & ~write_hold & ~drain_hold[tag] & ~behind;
+      ent_checked[e] = ent_valid_reg[e] & ~write_hold & ~drain_hold[tag];
       ent_error[e] = ent_checked[e] & (ent_code[e*ERR_W+:ERR_W] != ERR_NONE);
       ent_clear[e] = ent_checked[e] & (ent_code[e*ERR_W+:ERR_W] == ERR_NONE) & ~ent_waw[e] &
           ~ent_war[e];
@@ -304,7 +295,8 @@ module dvr_wrport #(
   // OFFER
   // The oldest instruction's clear entry goes to the bank queues, the
   // earliest one among writes of one instruction. The first refused entry
-  // to arrive leaves with its report.
+  // to arrive leaves with its report. Writes of one tag and group pass the
+  // same checks in every cycle, so these orders alone keep them in order.
   reg [NENT-1:0] offer;
   reg [NENT-1:0] refuse;
 
@@ -395,23 +387,17 @@ module dvr_wrport #(
   wire accepted = wr_req & wr_accept & ~kill_free[pick_tag];
   reg [NENT-1:0] ent_valid_next;
   reg [NENT*NENT-1:0] ent_before_next;
-  reg [NENT*NENT-1:0] ent_ahead_next;
 
   always @* begin : p_next
     integer e;
     integer f;
-    ent_valid_next  = (ent_valid_reg & ~leave) | fill_sel;
+    ent_valid_next = (ent_valid_reg & ~leave) | fill_sel;
     ent_before_next = ent_before_reg;
-    ent_ahead_next  = ent_ahead_reg;
     for (e = 0; e < NENT; e = e + 1) begin
       if (fill_sel[e]) begin
         for (f = 0; f < NENT; f = f + 1) begin
           ent_before_next[e*NENT+f] = 1'b0;
           ent_before_next[f*NENT+e] = f != e;
-          ent_ahead_next[e*NENT+f] = 1'b0;
-          ent_ahead_next[f*NENT+e] = (f != e) && ent_valid_reg[f] &&
-              (ent_tag_reg[f*TAG_W+:TAG_W] == s_wr_tag) &&
-              (ent_group_reg[f*GRP_W+:GRP_W] == s_wr_group);
         end
       end
     end
@@ -421,12 +407,10 @@ module dvr_wrport #(
     if (!rst_n) begin
       ent_valid_reg <= {NENT{1'b0}};
       ent_before_reg <= {NENT * NENT{1'b0}};
-      ent_ahead_reg <= {NENT * NENT{1'b0}};
       accept_valid_reg <= 1'b0;
     end else begin
       ent_valid_reg <= ent_valid_next;
       ent_before_reg <= ent_before_next;
-      ent_ahead_reg <= ent_ahead_next;
       accept_valid_reg <= accepted;
     end
   end

@@ -89,12 +89,17 @@ module dvr_wrport_chk #(
   input logic [NENT-1:0] refuse;
   input logic [NENT-1:0] fill_sel;
 
-  // OPEN SLOTS
+  // OPEN SLOTS OLDER THAN THE KEPT WRITE
   logic [NSLOT-1:0] open;
+  logic [TAG_W-1:0] kept_tag;
+  logic kept_has_older;
 
   always_comb begin
+    kept_tag = ent_tag_reg[KEPT*TAG_W+:TAG_W];
+    kept_has_older = 1'b0;
     for (int s = 0; s < NSLOT; s++) begin
       open[s] = valid[s] && !(&closed[s*NGRP+:NGRP]);
+      if (open[s] && older[int'(kept_tag)*NSLOT+s]) kept_has_older = 1'b1;
     end
   end
 
@@ -235,7 +240,7 @@ module dvr_wrport_chk #(
 
   a_kept_oldest :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      ent_valid_reg[KEPT] |-> !(|(open & older[ent_tag_reg[KEPT*TAG_W+:TAG_W]*NSLOT+:NSLOT])));
+      ent_valid_reg[KEPT] |-> !kept_has_older);
 
   a_ready_pool :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))

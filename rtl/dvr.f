@@ -7,6 +7,7 @@ rtl/dvr_ready.v
 rtl/dvr_tbflag.v
 rtl/dvr_spec.v
 rtl/dvr_slots.v
+rtl/dvr_wrport.v
 rtl/dvr_chain.v
 rtl/dvr_ram.v
 rtl/dvr_bank.v

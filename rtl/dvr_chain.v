@@ -1,4 +1,4 @@
-// Scoreboard of the eight instruction slots: issue checks, hazards, age, commit and retire.
+// Scoreboard of the eight instruction slots: age, read and load checks, write port stages, commit and retire.
 
 // The shared header and parameter list carry constants this unit does not use.
 /* verilator lint_off UNUSEDPARAM */
@@ -50,6 +50,7 @@ module dvr_chain #(
     rd_group,
     rd_req,
     rd_drop,
+    rd_late,
     rd_err_code,
     rd_hazard,
     rd_bank,
@@ -73,18 +74,27 @@ module dvr_chain #(
     rel_valid,
     rel_tag,
     rel_opnd,
-    wr_valid,
+    s_wr_valid,
+    s_wr_ready,
+    s_wr_tag,
+    s_wr_group,
+    s_wr_data,
+    s_wr_elem_en,
+    s_wr_last,
+    wr_req,
     wr_tag,
     wr_group,
-    wr_elem_en,
-    wr_last,
-    wr_req,
-    wr_drop,
     wr_bank,
     wr_row,
     wr_age,
     wr_be,
+    wr_data,
     wr_accept,
+    m_wr_oldest_valid,
+    m_wr_oldest_tag,
+    m_wr_accept,
+    m_wr_accept_tag,
+    m_wr_accept_group,
     ld_valid,
     ld_tag,
     ld_group,
@@ -104,6 +114,7 @@ module dvr_chain #(
     tb_last,
     tb_clear,
     tb_leave,
+    m_ld_accept,
     tag_busy,
     head_tag,
     wr_save,
@@ -186,7 +197,8 @@ module dvr_chain #(
   input [NR*OPND_W-1:0] rd_opnd;
   input [NR*GRP_W-1:0] rd_group;
   output [NR-1:0] rd_req;
-  output [NR-1:0] rd_drop;
+  output [NR-1:0] rd_drop;  // refused at once, without a bank
+  output [NR-1:0] rd_late;  // arbitrated, then refused
   output [NR*ERR_W-1:0] rd_err_code;
   output [NR-1:0] rd_hazard;
   output [NR*BANK_W-1:0] rd_bank;
@@ -213,19 +225,32 @@ module dvr_chain #(
   input [TAG_W-1:0] rel_tag;
   input [OPND_W-1:0] rel_opnd;
 
-  // WRITE CHECK
-  input [NW-1:0] wr_valid;
-  input [NW*TAG_W-1:0] wr_tag;
-  input [NW*GRP_W-1:0] wr_group;
-  input [NW*DBYTES-1:0] wr_elem_en;
-  input [NW-1:0] wr_last;
+  // WRITE PORTS
+  input [NW-1:0] s_wr_valid;
+  output [NW-1:0] s_wr_ready;
+  input [NW*TAG_W-1:0] s_wr_tag;
+  input [NW*GRP_W-1:0] s_wr_group;
+  input [NW*DLEN-1:0] s_wr_data;
+  input [NW*DBYTES-1:0] s_wr_elem_en;
+  input [NW-1:0] s_wr_last;
+
+  // WRITES OFFERED TO THE BANK QUEUES
   output [NW-1:0] wr_req;
-  output [NW-1:0] wr_drop;
+  output [NW*TAG_W-1:0] wr_tag;
+  output [NW*GRP_W-1:0] wr_group;
   output [NW*BANK_W-1:0] wr_bank;
   output [NW*ROW_W-1:0] wr_row;
   output [NW*TAG_W-1:0] wr_age;
   output [NW*DBYTES-1:0] wr_be;
+  output [NW*DLEN-1:0] wr_data;
   input [NW-1:0] wr_accept;
+
+  // WRITE STATUS
+  output m_wr_oldest_valid;
+  output [TAG_W-1:0] m_wr_oldest_tag;
+  output [NW-1:0] m_wr_accept;
+  output [NW*TAG_W-1:0] m_wr_accept_tag;
+  output [NW*GRP_W-1:0] m_wr_accept_group;
 
   // LOAD PORT AND TRANSFER BUFFER
   input ld_valid;
@@ -247,6 +272,7 @@ module dvr_chain #(
   input [TB_DEPTH-1:0] tb_last;
   output [TB_DEPTH-1:0] tb_clear;
   input [TB_DEPTH-1:0] tb_leave;
+  output m_ld_accept;
   input [NSLOT-1:0] tag_busy;
   output [TAG_W-1:0] head_tag;
 
@@ -316,6 +342,7 @@ module dvr_chain #(
   wire [NOPS*ROW_W-1:0] op_row_reg;
   wire [NOPS*WORD_W-1:0] op_after_word_reg;  // map of the group after it
   wire [NOPS-1:0] op_ready_reg;  // next group clear of RAW
+  wire [NOPS-1:0] op_end_reg;  // read to the end of its body
   wire [NOPS-1:0] op_xlane_reg;  // declared cross-lane
   wire [NOPS-1:0] op_hold_reg;  // cross-lane and not yet released
   wire [NOPS*3-1:0] op_eew_reg;
@@ -352,6 +379,9 @@ module dvr_chain #(
   end
 
   // SLOT PROGRESS
+  // A tag stays busy while a write of it waits in a port stage.
+  wire [NW*NSLOT-1:0] wr_busy;
+  reg [NSLOT-1:0] busy;
   reg [NSLOT-1:0] dest_done;
   reg [NSLOT-1:0] reads_done;
   reg [NSLOT-1:0] open;
@@ -361,6 +391,11 @@ module dvr_chain #(
   always @* begin : p_progress
     integer s;
     integer i;
+    integer p;
+    busy = tag_busy;
+    for (p = 0; p < NW; p = p + 1) begin
+      busy = busy | wr_busy[p*NSLOT+:NSLOT];
+    end
     for (s = 0; s < NSLOT; s = s + 1) begin
       dest_done[s]  = &closed_reg[s*NGRP+:NGRP];
       reads_done[s] = 1'b1;
@@ -373,7 +408,7 @@ module dvr_chain #(
     end
     open = valid_reg & ~dest_done;
     uncommitted = valid_reg & ~committed_reg;
-    retire = valid_reg & committed_reg & dest_done & reads_done & ~tag_busy;
+    retire = valid_reg & committed_reg & dest_done & reads_done & ~busy;
   end
 
   // ISSUE
@@ -386,7 +421,11 @@ module dvr_chain #(
   wire [NSRC_ISS*WORD_W-1:0] iss_word;
 
   // READ LOOKUP
-  wire [NR-1:0] rd_take = rd_grant & rd_req;
+  // Only the slot and operand checks refuse a read at once. A read of
+  // another group than the operand's next one is arbitrated as a read of
+  // that group, so the range and order compares stay off the grant, and it
+  // is refused once granted. An operand read to its end waits on nothing.
+  wire [NR-1:0] rd_take = rd_grant & rd_req & ~rd_late;
   wire [NR*WORD_W-1:0] rd_after_word;
   wire [NR*BANK_W-1:0] rd_after_bank;
   wire [NR*ROW_W-1:0] rd_after_row;
@@ -401,20 +440,25 @@ module dvr_chain #(
       wire [PTR_W-1:0] lo = op_lo_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
-      wire ready = op_ready_reg[op] & ~drain_hold[tag];
+      wire ready = (op_ready_reg[op] | op_end_reg[op]) & ~drain_hold[tag];
       reg [ERR_W-1:0] code;
+      reg [ERR_W-1:0] late_code;
 
       always @* begin
         if (!valid_reg[tag]) begin
           code = ERR_NOTAG;
         end else if (!op_en_reg[op]) begin
           code = ERR_OPERAND;
-        end else if ((group_wide < lo) || (group_wide >= hi) || (ptr >= hi)) begin
-          code = ERR_RANGE;
-        end else if (group_wide != ptr) begin
-          code = ERR_ORDER;
         end else begin
           code = ERR_NONE;
+        end
+
+        if ((group_wide < lo) || (group_wide >= hi) || (ptr >= hi)) begin
+          late_code = ERR_RANGE;
+        end else if (group_wide != ptr) begin
+          late_code = ERR_ORDER;
+        end else begin
+          late_code = ERR_NONE;
         end
       end
 
@@ -440,7 +484,8 @@ module dvr_chain #(
       assign rd_req[gp] = lookup & (code == ERR_NONE) & ready;
       assign rd_hazard[gp] = lookup & (code == ERR_NONE) & ~ready;
       assign rd_drop[gp] = lookup & (code != ERR_NONE);
-      assign rd_err_code[gp*ERR_W+:ERR_W] = rd_drop[gp] ? code : ERR_NONE;
+      assign rd_late[gp] = lookup & (code == ERR_NONE) & (late_code != ERR_NONE);
+      assign rd_err_code[gp*ERR_W+:ERR_W] = rd_drop[gp] ? code : rd_late[gp] ? late_code : ERR_NONE;
       assign rd_bank[gp*BANK_W+:BANK_W] = op_bank_reg[op*BANK_W+:BANK_W];
       assign rd_row[gp*ROW_W+:ROW_W] = op_row_reg[op*ROW_W+:ROW_W];
       assign rd_age[gp*TAG_W+:TAG_W] = rank[tag*TAG_W+:TAG_W];
@@ -467,36 +512,56 @@ module dvr_chain #(
   assign lk_frac = op_frac_reg[xl_op*FRAC_W+:FRAC_W];
   assign lk_age = rank[xl_tag*TAG_W+:TAG_W];
 
-  // WRITE CHECK
+  // OLDEST OPEN TAG
+  // Taken from the slots of the next cycle, the one being issued included,
+  // but from this cycle's closed groups, so that no acceptance reaches the
+  // flop. It moves past a slot one cycle after the slot's last acceptance.
+  reg [NSLOT-1:0] open_next;
+  reg oldest_valid_next;
+  reg [TAG_W-1:0] oldest_tag_next;
+  reg oldest_valid_reg;
+  reg [TAG_W-1:0] oldest_tag_reg;
+
+  always @* begin : p_oldest
+    integer r;
+    reg [TAG_W-1:0] probe;
+    open_next = open & ~kill_free;
+    if (iss_fire && iss_ok && s_iss_vd_en && (iss_vd_lo < iss_vd_hi)) begin
+      open_next[expected_reg] = 1'b1;
+    end
+    oldest_valid_next = 1'b0;
+    oldest_tag_next = {TAG_W{1'b0}};
+    for (r = NSLOT - 1; r >= 0; r = r - 1) begin
+      probe = head_reg + r[TAG_W-1:0];
+      if (open_next[probe]) begin
+        oldest_valid_next = 1'b1;
+        oldest_tag_next = probe;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      oldest_valid_reg <= 1'b0;
+    end else begin
+      oldest_valid_reg <= oldest_valid_next;
+    end
+    oldest_tag_reg <= oldest_tag_next;
+  end
+
+  assign m_wr_oldest_valid = oldest_valid_reg;
+  assign m_wr_oldest_tag = oldest_tag_reg;
+
+  // WRITE PORT STAGES
   wire [NW*WORD_W-1:0] wr_word;
-  reg  [ NW*ERR_W-1:0] wr_code;
+  wire [NW-1:0] wr_last;
+  wire [NW-1:0] wr_drop;
+  wire [NW*ERR_W-1:0] wr_code;
+  wire [NW*TAG_W-1:0] wr_drop_tag;
 
   generate
     for (gp = 0; gp < NW; gp = gp + 1) begin : g_wr
-      wire [TAG_W-1:0] tag = wr_tag[gp*TAG_W+:TAG_W];
-      wire [GRP_W-1:0] group = wr_group[gp*GRP_W+:GRP_W];
-      wire [PTR_W-1:0] group_wide = {1'b0, group};
-      wire waw;
-      wire war;
-      reg [ERR_W-1:0] code;
-
-      always @* begin
-        if (!valid_reg[tag]) begin
-          code = ERR_NOTAG;
-        end else if (!vd_en_reg[tag]) begin
-          code = ERR_OPERAND;
-        end else if ((group_wide < vd_lo_reg[tag*PTR_W+:PTR_W]) ||
-                     (group_wide >= vd_hi_reg[tag*PTR_W+:PTR_W])) begin
-          code = ERR_RANGE;
-        end else if (closed_reg[{tag, group}]) begin
-          code = ERR_CLOSED;
-        end else begin
-          code = ERR_NONE;
-        end
-        wr_code[gp*ERR_W+:ERR_W] = code;
-      end
-
-      dvr_map #(
+      dvr_wrport #(
           .VLEN(VLEN),
           .LANES(LANES),
           .BANKS(BANKS),
@@ -505,65 +570,62 @@ module dvr_chain #(
           .NW(NW),
           .UNDO_DEPTH(UNDO_DEPTH),
           .NREGS(NREGS)
-      ) u_map (
-          .base_reg(vd_base_reg[tag*REG_W+:REG_W]),
-          .group(group),
-          .word(wr_word[gp*WORD_W+:WORD_W]),
-          .bank(wr_bank[gp*BANK_W+:BANK_W]),
-          .row(wr_row[gp*ROW_W+:ROW_W])
-      );
-
-      dvr_hazard #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_hazard (
-          .word(wr_word[gp*WORD_W+:WORD_W]),
-          .older(older[tag*NSLOT+:NSLOT]),
+      ) u_wrport (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_wr_valid(s_wr_valid[gp]),
+          .s_wr_ready(s_wr_ready[gp]),
+          .s_wr_tag(s_wr_tag[gp*TAG_W+:TAG_W]),
+          .s_wr_group(s_wr_group[gp*GRP_W+:GRP_W]),
+          .s_wr_data(s_wr_data[gp*DLEN+:DLEN]),
+          .s_wr_elem_en(s_wr_elem_en[gp*DBYTES+:DBYTES]),
+          .s_wr_last(s_wr_last[gp]),
+          .valid(valid_reg),
+          .older(older),
+          .rank(rank),
+          .vd_en(vd_en_reg),
           .vd_base(vd_base_reg),
+          .vd_eew(vd_eew_reg),
+          .vd_lo(vd_lo_reg),
+          .vd_hi(vd_hi_reg),
+          .vd_byte_lo(vd_byte_lo_reg),
+          .vd_byte_hi(vd_byte_hi_reg),
           .closed(closed_reg),
-          .op_en(op_war),
+          .op_war(op_war),
           .op_base(op_base_reg),
           .op_ptr(op_ptr_reg),
           .op_hi(op_hi_reg),
-          .dest_hit(waw),
-          .read_hit(war)
+          .oldest_valid(oldest_valid_reg),
+          .oldest_tag(oldest_tag_reg),
+          .kill_free(kill_free),
+          .write_hold(write_hold),
+          .drain_hold(drain_hold),
+          .wr_req(wr_req[gp]),
+          .wr_tag(wr_tag[gp*TAG_W+:TAG_W]),
+          .wr_group(wr_group[gp*GRP_W+:GRP_W]),
+          .wr_last(wr_last[gp]),
+          .wr_word(wr_word[gp*WORD_W+:WORD_W]),
+          .wr_bank(wr_bank[gp*BANK_W+:BANK_W]),
+          .wr_row(wr_row[gp*ROW_W+:ROW_W]),
+          .wr_age(wr_age[gp*TAG_W+:TAG_W]),
+          .wr_be(wr_be[gp*DBYTES+:DBYTES]),
+          .wr_data(wr_data[gp*DLEN+:DLEN]),
+          .wr_accept(wr_accept[gp]),
+          .wr_drop(wr_drop[gp]),
+          .wr_drop_code(wr_code[gp*ERR_W+:ERR_W]),
+          .wr_drop_tag(wr_drop_tag[gp*TAG_W+:TAG_W]),
+          .busy(wr_busy[gp*NSLOT+:NSLOT]),
+          .accept_valid(m_wr_accept[gp]),
+          .accept_tag(m_wr_accept_tag[gp*TAG_W+:TAG_W]),
+          .accept_group(m_wr_accept_group[gp*GRP_W+:GRP_W])
       );
-
-      dvr_byteen #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_byteen (
-          .eew(vd_eew_reg[tag*3+:3]),
-          .byte_lo(vd_byte_lo_reg[tag*BYTE_W+:BYTE_W]),
-          .byte_hi(vd_byte_hi_reg[tag*BYTE_W+:BYTE_W]),
-          .group(group),
-          .elem_en(wr_elem_en[gp*DBYTES+:DBYTES]),
-          .be(wr_be[gp*DBYTES+:DBYTES])
-      );
-
-      wire check = rst_n & wr_valid[gp];
-
-      assign wr_req[gp] = check & (code == ERR_NONE) & ~waw & ~war & ~write_hold & ~drain_hold[tag];
-      assign wr_drop[gp] = check & (code != ERR_NONE);
-      assign wr_age[gp*TAG_W+:TAG_W] = rank[tag*TAG_W+:TAG_W];
     end
   endgenerate
 
   // LOAD PORT
-  // A tag takes a buffer entry only while one more stays free for every open
-  // slot older than it, so a younger load never takes what an older one needs.
+  // A tag takes a buffer entry only while more stay free than are kept for
+  // the open slots older than it: two for the oldest of them, so that the
+  // oldest open load returns a group per cycle, and one for every other.
   reg [NSLOT-1:0] tb_room;
 
   always @* begin : p_tb_room
@@ -571,7 +633,7 @@ module dvr_chain #(
     integer s;
     reg [3:0] reserved;
     for (t = 0; t < NSLOT; t = t + 1) begin
-      reserved = 4'd0;
+      reserved = {3'd0, |(open & older[t*NSLOT+:NSLOT])};
       for (s = 0; s < NSLOT; s = s + 1) begin
         reserved = reserved + {3'd0, open[s] & older[t*NSLOT+s]};
       end
@@ -685,6 +747,32 @@ module dvr_chain #(
   end
 
   assign tb_clear = tb_flag & ~tb_drain & {TB_DEPTH{~write_hold}};
+
+  // LOAD ACCEPTANCE
+  // A return of a tag killed in the cycle it leaves is dropped in its queue
+  // and not reported.
+  reg ld_accept_reg;
+  reg ld_accept_next;
+
+  always @* begin : p_ld_accept
+    integer e;
+    ld_accept_next = 1'b0;
+    for (e = 0; e < TB_DEPTH; e = e + 1) begin
+      if (tb_leave[e] && tb_valid[e] && !kill_free[tb_tag[e*TAG_W+:TAG_W]]) begin
+        ld_accept_next = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ld_accept_reg <= 1'b0;
+    end else begin
+      ld_accept_reg <= ld_accept_next;
+    end
+  end
+
+  assign m_ld_accept = ld_accept_reg & rst_n;
 
   // READ READINESS
   // Every operand's next group is checked for RAW a cycle ahead, both for a
@@ -811,6 +899,7 @@ module dvr_chain #(
       .op_row_reg(op_row_reg),
       .op_after_word_reg(op_after_word_reg),
       .op_ready_reg(op_ready_reg),
+      .op_end_reg(op_end_reg),
       .op_xlane_reg(op_xlane_reg),
       .op_hold_reg(op_hold_reg),
       .op_eew_reg(op_eew_reg),
@@ -907,11 +996,12 @@ module dvr_chain #(
       err_code_next[SRC_LOAD*ERR_W+:ERR_W] = ld_code;
       err_tag_next[SRC_LOAD*TAG_W+:TAG_W] = ld_tag;
     end
+    // The stages leave out refusals of killed tags themselves
     for (p = 0; p < NW; p = p + 1) begin
-      if (wr_drop[p] && !kill_free[wr_tag[p*TAG_W+:TAG_W]]) begin
+      if (wr_drop[p]) begin
         err_valid_next[SRC_WRITE+p] = 1'b1;
         err_code_next[(SRC_WRITE+p)*ERR_W+:ERR_W] = wr_code[p*ERR_W+:ERR_W];
-        err_tag_next[(SRC_WRITE+p)*TAG_W+:TAG_W] = wr_tag[p*TAG_W+:TAG_W];
+        err_tag_next[(SRC_WRITE+p)*TAG_W+:TAG_W] = wr_drop_tag[p*TAG_W+:TAG_W];
       end
     end
   end
@@ -1030,7 +1120,7 @@ module dvr_chain #(
       .rb_done(rb_done),
       .drain_busy(drain_busy),
       .tag_held(tag_held),
-      .tag_busy(tag_busy),
+      .tag_busy(busy),
       .perf_iss_undo_stall(perf_iss_undo_stall)
   );
 

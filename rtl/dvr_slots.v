@@ -83,6 +83,7 @@ module dvr_slots #(
     op_row_reg,
     op_after_word_reg,
     op_ready_reg,
+    op_end_reg,
     op_xlane_reg,
     op_hold_reg,
     op_eew_reg,
@@ -189,6 +190,7 @@ module dvr_slots #(
   output [NOPS*ROW_W-1:0] op_row_reg;
   output [NOPS*WORD_W-1:0] op_after_word_reg;
   output [NOPS-1:0] op_ready_reg;
+  output [NOPS-1:0] op_end_reg;
   output [NOPS-1:0] op_xlane_reg;
   output [NOPS-1:0] op_hold_reg;
   output [NOPS*3-1:0] op_eew_reg;
@@ -219,6 +221,7 @@ module dvr_slots #(
   reg [NOPS*BANK_W-1:0] op_after_bank_reg;
   reg [NOPS*ROW_W-1:0] op_after_row_reg;
   reg [NOPS-1:0] op_ready_reg;  // next group clear of RAW
+  reg [NOPS-1:0] op_end_reg;  // read to the end of its body
   reg [NOPS-1:0] op_xlane_reg;  // declared cross-lane
   reg [NOPS-1:0] op_hold_reg;  // cross-lane and not yet released
   reg [NOPS*3-1:0] op_eew_reg;
@@ -483,6 +486,7 @@ module dvr_slots #(
   reg [NOPS*BANK_W-1:0] op_after_bank_next;
   reg [NOPS*ROW_W-1:0] op_after_row_next;
   reg [NOPS-1:0] op_ready_next;
+  reg [NOPS-1:0] op_end_next;
   reg [NOPS-1:0] op_xlane_next;
   reg [NOPS-1:0] op_hold_next;
   reg [NOPS*3-1:0] op_eew_next;
@@ -521,6 +525,7 @@ module dvr_slots #(
     op_after_bank_next = op_after_bank_reg;
     op_after_row_next = op_after_row_reg;
     op_ready_next = op_ready_reg;
+    op_end_next = op_end_reg;
     op_xlane_next = op_xlane_reg;
     op_hold_next = op_hold_reg;
     op_eew_next = op_eew_reg;
@@ -539,6 +544,9 @@ module dvr_slots #(
         op_after_row_next[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W];
       end
       op_ready_next[i] = op_take[i] ? ready_take[i] : ready_stay[i];
+      op_end_next[i] = op_take[i] ?
+          (op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE >= op_hi_reg[i*PTR_W+:PTR_W]) :
+          (op_ptr_reg[i*PTR_W+:PTR_W] >= op_hi_reg[i*PTR_W+:PTR_W]);
     end
 
     // Closing writes and returns
@@ -600,6 +608,7 @@ module dvr_slots #(
         op_after_bank_next[fill_op*BANK_W+:BANK_W] = iss_after_bank[o*BANK_W+:BANK_W];
         op_after_row_next[fill_op*ROW_W+:ROW_W] = iss_after_row[o*ROW_W+:ROW_W];
         op_ready_next[fill_op] = ready_issue[o];
+        op_end_next[fill_op] = body_lo[o*PTR_W+:PTR_W] >= body_hi[o*PTR_W+:PTR_W];
       end
     end
   end
@@ -613,6 +622,7 @@ module dvr_slots #(
       op_en_reg <= {NOPS{1'b0}};
       op_ptr_reg <= {NOPS * PTR_W{1'b0}};
       op_ready_reg <= {NOPS{1'b0}};
+      op_end_reg <= {NOPS{1'b0}};
       op_xlane_reg <= {NOPS{1'b0}};
       op_hold_reg <= {NOPS{1'b0}};
     end else begin
@@ -622,6 +632,7 @@ module dvr_slots #(
       op_en_reg <= op_en_next;
       op_ptr_reg <= op_ptr_next;
       op_ready_reg <= op_ready_next;
+      op_end_reg <= op_end_next;
       op_xlane_reg <= op_xlane_next;
       op_hold_reg <= op_hold_next;
     end

@@ -65,6 +65,12 @@ module dvr_top #(
     s_ld_elem_en,
     s_ld_last,
     m_ld_tag_ready,
+    m_wr_oldest_valid,
+    m_wr_oldest_tag,
+    m_wr_accept,
+    m_wr_accept_tag,
+    m_wr_accept_group,
+    m_ld_accept,
     s_xl_valid,
     s_xl_ready,
     s_xl_tag,
@@ -164,6 +170,14 @@ module dvr_top #(
   input wire s_ld_last;
   output wire [NSLOT-1:0] m_ld_tag_ready;
 
+  // WRITE STATUS
+  output wire m_wr_oldest_valid;
+  output wire [TAG_W-1:0] m_wr_oldest_tag;
+  output wire [NW-1:0] m_wr_accept;
+  output wire [NW*TAG_W-1:0] m_wr_accept_tag;
+  output wire [NW*GRP_W-1:0] m_wr_accept_group;
+  output wire m_ld_accept;
+
   // CROSS-LANE PORT
   input wire s_xl_valid;
   output wire s_xl_ready;
@@ -226,17 +240,20 @@ module dvr_top #(
   // SCOREBOARD TO LANES
   wire [NR-1:0] rd_req;
   wire [NR-1:0] rd_drop;
+  wire [NR-1:0] rd_late;
   wire [NR*ERR_W-1:0] rd_err_code;
   wire [NR-1:0] rd_hazard;
   wire [NR*BANK_W-1:0] rd_bank;
   wire [NR*ROW_W-1:0] rd_row;
   wire [NR*TAG_W-1:0] rd_age;
   wire [NW-1:0] wr_req;
-  wire [NW-1:0] wr_drop;
+  wire [NW*TAG_W-1:0] wr_tag;
+  wire [NW*GRP_W-1:0] wr_group;
   wire [NW*BANK_W-1:0] wr_bank;
   wire [NW*ROW_W-1:0] wr_row;
   wire [NW*TAG_W-1:0] wr_age;
   wire [NW*DBYTES-1:0] wr_be;
+  wire [NW*DLEN-1:0] wr_data;
   wire ld_push;
   wire ld_drop;
   wire [BANK_W-1:0] ld_bank;
@@ -286,6 +303,7 @@ module dvr_top #(
   // LANE 0 TO SCOREBOARD
   wire [NR-1:0] rd_grant;
   wire [NR-1:0] resp_valid;
+  wire [NR*DLEN-1:0] resp_data;
   wire [NR-1:0] resp_err;
   wire [NR*ERR_W-1:0] resp_err_code;
   wire [NW-1:0] wr_accept;
@@ -399,6 +417,7 @@ module dvr_top #(
       .rd_group(s_rd_group),
       .rd_req(rd_req),
       .rd_drop(rd_drop),
+      .rd_late(rd_late),
       .rd_err_code(rd_err_code),
       .rd_hazard(rd_hazard),
       .rd_bank(rd_bank),
@@ -422,18 +441,27 @@ module dvr_top #(
       .rel_valid(rel_valid),
       .rel_tag(rel_tag),
       .rel_opnd(rel_opnd),
-      .wr_valid(s_wr_valid),
-      .wr_tag(s_wr_tag),
-      .wr_group(s_wr_group),
-      .wr_elem_en(s_wr_elem_en),
-      .wr_last(s_wr_last),
+      .s_wr_valid(s_wr_valid),
+      .s_wr_ready(s_wr_ready),
+      .s_wr_tag(s_wr_tag),
+      .s_wr_group(s_wr_group),
+      .s_wr_data(s_wr_data),
+      .s_wr_elem_en(s_wr_elem_en),
+      .s_wr_last(s_wr_last),
       .wr_req(wr_req),
-      .wr_drop(wr_drop),
+      .wr_tag(wr_tag),
+      .wr_group(wr_group),
       .wr_bank(wr_bank),
       .wr_row(wr_row),
       .wr_age(wr_age),
       .wr_be(wr_be),
+      .wr_data(wr_data),
       .wr_accept(wr_accept),
+      .m_wr_oldest_valid(m_wr_oldest_valid),
+      .m_wr_oldest_tag(m_wr_oldest_tag),
+      .m_wr_accept(m_wr_accept),
+      .m_wr_accept_tag(m_wr_accept_tag),
+      .m_wr_accept_group(m_wr_accept_group),
       .ld_valid(s_ld_valid),
       .ld_tag(s_ld_tag),
       .ld_group(s_ld_group),
@@ -453,6 +481,7 @@ module dvr_top #(
       .tb_last(tb_last),
       .tb_clear(tb_clear),
       .tb_leave(tb_leave),
+      .m_ld_accept(m_ld_accept),
       .tag_busy(tag_busy),
       .head_tag(head_tag),
       .wr_save(wr_save),
@@ -493,10 +522,10 @@ module dvr_top #(
       // Lane l owns bytes 8l to 8l + 7 of every group
       for (p = 0; p < NW; p = p + 1) begin : g_wr
         assign lane_wr_be[p*LANE_BYTES+:LANE_BYTES] = wr_be[p*DBYTES+l*LANE_BYTES+:LANE_BYTES];
-        assign lane_wr_data[p*LANE_BITS+:LANE_BITS] = s_wr_data[p*DLEN+l*LANE_BITS+:LANE_BITS];
+        assign lane_wr_data[p*LANE_BITS+:LANE_BITS] = wr_data[p*DLEN+l*LANE_BITS+:LANE_BITS];
       end
       for (p = 0; p < NR; p = p + 1) begin : g_rd
-        assign m_rd_data[p*DLEN+l*LANE_BITS+:LANE_BITS] = lane_resp_data[p*LANE_BITS+:LANE_BITS];
+        assign resp_data[p*DLEN+l*LANE_BITS+:LANE_BITS] = lane_resp_data[p*LANE_BITS+:LANE_BITS];
       end
       for (p = 0; p < XL_REQS; p = p + 1) begin : g_xl
         assign xl_rd_data[p*DLEN+l*LANE_BITS+:LANE_BITS] = lane_xl_rd_data[p*LANE_BITS+:LANE_BITS];
@@ -532,7 +561,7 @@ module dvr_top #(
           .xl_grant(lane_xl_grant[l*XL_REQS+:XL_REQS]),
           .xl_rd_data(lane_xl_rd_data),
           .wr_req(wr_req),
-          .wr_tag(s_wr_tag),
+          .wr_tag(wr_tag),
           .wr_bank(wr_bank),
           .wr_row(wr_row),
           .wr_age(wr_age),
@@ -558,7 +587,7 @@ module dvr_top #(
           .tb_leave(lane_tb_leave[l*TB_DEPTH+:TB_DEPTH]),
           .tag_busy(lane_tag_busy[l*NSLOT+:NSLOT]),
           .wr_save(wr_save),
-          .wr_group(s_wr_group),
+          .wr_group(wr_group),
           .ld_save(ld_save),
           .cmt_valid(cmt_valid),
           .cmt_tag(cmt_tag),
@@ -584,17 +613,44 @@ module dvr_top #(
 
   // PORT READIES
   assign s_rd_ready = rd_grant;
-  assign s_wr_ready = wr_accept | wr_drop;
   assign s_ld_ready = ld_push | ld_drop;
 
+  // LATE READ REFUSALS
+  // A read with a wrong group is arbitrated as a read of its operand's next
+  // group, so its refusal follows the grant down a pipeline of its own and
+  // replaces the response the lanes return.
+  reg [RD_LATENCY*NR-1:0] late_valid_reg;
+  reg [RD_LATENCY*NR*ERR_W-1:0] late_code_reg;
+  wire [NR-1:0] late_take = rd_grant & rd_late;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_valid_reg <= {RD_LATENCY * NR{1'b0}};
+    end else begin
+      late_valid_reg <= {late_valid_reg[(RD_LATENCY-1)*NR-1:0], late_take};
+    end
+    late_code_reg <= {late_code_reg[(RD_LATENCY-1)*NR*ERR_W-1:0], rd_err_code};
+  end
+
+  wire [NR-1:0] late_valid = late_valid_reg[(RD_LATENCY-1)*NR+:NR];
+  wire [NR*ERR_W-1:0] late_code = late_code_reg[(RD_LATENCY-1)*NR*ERR_W+:NR*ERR_W];
+
   // RESPONSES
+  genvar r;
+  generate
+    for (r = 0; r < NR; r = r + 1) begin : g_resp
+      assign m_rd_data[r*DLEN+:DLEN] = {DLEN{~late_valid[r]}} & resp_data[r*DLEN+:DLEN];
+      assign m_rd_err_code[r*ERR_W+:ERR_W] = late_valid[r] ? late_code[r*ERR_W+:ERR_W] :
+          resp_err_code[r*ERR_W+:ERR_W];
+    end
+  endgenerate
+
   assign m_rd_valid = resp_valid;
-  assign m_rd_err = resp_err;
-  assign m_rd_err_code = resp_err_code;
+  assign m_rd_err = resp_err | late_valid;
   assign m_ld_tag_ready = ld_tag_ready;
 
   // PERFORMANCE EVENTS
-  assign m_perf_rd_grant = rd_req & rd_grant;
+  assign m_perf_rd_grant = rd_req & rd_grant & ~rd_late;
   assign m_perf_rd_conflict = rd_req & ~rd_grant;
   assign m_perf_rd_hazard = rd_hazard;
   assign m_perf_rollback = rb_busy;

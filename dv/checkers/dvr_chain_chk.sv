@@ -15,6 +15,7 @@ module dvr_chain_chk #(
     rd_req,
     rd_drop,
     rd_hazard,
+    rd_late,
     rd_grant,
     wr_tag,
     wr_req,
@@ -48,7 +49,9 @@ module dvr_chain_chk #(
     kill_set,
     write_hold,
     wr_save,
-    ld_save
+    ld_save,
+    oldest_valid_reg,
+    oldest_tag_reg
 );
 
   `include "dvr_defs.vh"
@@ -60,6 +63,7 @@ module dvr_chain_chk #(
   input logic [NR-1:0] rd_req;
   input logic [NR-1:0] rd_drop;
   input logic [NR-1:0] rd_hazard;
+  input logic [NR-1:0] rd_late;
   input logic [NR-1:0] rd_grant;
   input logic [NW*TAG_W-1:0] wr_tag;
   input logic [NW-1:0] wr_req;
@@ -94,6 +98,8 @@ module dvr_chain_chk #(
   input logic write_hold;
   input logic [NW-1:0] wr_save;
   input logic ld_save;
+  input logic oldest_valid_reg;
+  input logic [TAG_W-1:0] oldest_tag_reg;
 
   // SLOT WINDOW
   // Every slot in flight lies between head and the expected tag, and head
@@ -130,18 +136,36 @@ module dvr_chain_chk #(
 
   // LOAD TAG READINESS
   // Walking the ranks from head, a tag is ready while the free entries
-  // outnumber the open slots met before it.
+  // outnumber those kept for the open slots met before it: two for the
+  // first and one for each other.
   logic [NSLOT-1:0] ready_rule;
 
   always_comb begin
     int open_seen;
+    int kept;
     open_seen  = 0;
     ready_rule = '0;
     for (int r = 0; r < NSLOT; r++) begin
       logic [TAG_W-1:0] t;
       t = head_reg + TAG_W'(r);
-      ready_rule[t] = valid_reg[t] && (int'(tb_free) > open_seen);
+      kept = (open_seen > 0) ? open_seen + 1 : 0;
+      ready_rule[t] = valid_reg[t] && (int'(tb_free) > kept);
       if (valid_reg[t] && !(&closed_reg[t*NGRP+:NGRP])) open_seen++;
+    end
+  end
+
+  // OLDEST OPEN TAG SHOWN
+  // The flop follows the closing writes a cycle late, so it may still name
+  // a slot that has just closed, but never one with an open slot older.
+  logic shown_has_older;
+
+  always_comb begin
+    shown_has_older = 1'b0;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (valid_reg[s] && !(&closed_reg[s*NGRP+:NGRP]) &&
+          TAG_W'(TAG_W'(s) - head_reg) < TAG_W'(oldest_tag_reg - head_reg)) begin
+        shown_has_older = 1'b1;
+      end
     end
   end
 
@@ -188,6 +212,12 @@ module dvr_chain_chk #(
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       oldest_found && tb_free != 4'd0 |-> ld_tag_ready[oldest_tag]);
 
+  a_oldest_shown :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) oldest_found |-> oldest_valid_reg);
+
+  a_oldest_no_older_open :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) oldest_valid_reg |-> !shown_has_older);
+
   a_ld_tag_ready_in_flight :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) (ld_tag_ready & ~valid_reg) == '0);
 
@@ -233,13 +263,13 @@ module dvr_chain_chk #(
 
     a_grant_has_request :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rd_grant[p] |-> rd_req[p] || rd_drop[p]);
+
+    a_late_arbitrated :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rd_late[p] |-> rd_req[p] || rd_hazard[p]);
   end
 
   // WRITE PORTS
   for (genvar p = 0; p < NW; p++) begin : g_wr
-    a_req_drop_exclusive :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !(wr_req[p] && wr_drop[p]));
-
     a_accept_has_request :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) wr_accept[p] |-> wr_req[p]);
 

@@ -13,18 +13,15 @@ module dvr_chaining_chk #(
     s_rd_valid,
     s_rd_tag,
     s_rd_opnd,
-    s_rd_group,
     rd_req,
     rd_drop,
     rd_hazard,
     rd_bank,
     rd_grant,
-    s_wr_valid,
-    s_wr_ready,
-    s_wr_tag,
-    s_wr_group,
-    s_wr_last,
-    wr_drop,
+    wr_req,
+    wr_tag,
+    wr_group,
+    wr_accept,
     tb_leave,
     tb_tag,
     tb_group,
@@ -41,18 +38,15 @@ module dvr_chaining_chk #(
   input logic [NR-1:0] s_rd_valid;
   input logic [NR*TAG_W-1:0] s_rd_tag;
   input logic [NR*OPND_W-1:0] s_rd_opnd;
-  input logic [NR*GRP_W-1:0] s_rd_group;
   input logic [NR-1:0] rd_req;
   input logic [NR-1:0] rd_drop;
   input logic [NR-1:0] rd_hazard;
   input logic [NR*BANK_W-1:0] rd_bank;
   input logic [NR-1:0] rd_grant;
-  input logic [NW-1:0] s_wr_valid;
-  input logic [NW-1:0] s_wr_ready;
-  input logic [NW*TAG_W-1:0] s_wr_tag;
-  input logic [NW*GRP_W-1:0] s_wr_group;
-  input logic [NW-1:0] s_wr_last;
-  input logic [NW-1:0] wr_drop;
+  input logic [NW-1:0] wr_req;
+  input logic [NW*TAG_W-1:0] wr_tag;
+  input logic [NW*GRP_W-1:0] wr_group;
+  input logic [NW-1:0] wr_accept;
   input logic [TB_DEPTH-1:0] tb_leave;
   input logic [TB_DEPTH*TAG_W-1:0] tb_tag;
   input logic [TB_DEPTH*GRP_W-1:0] tb_group;
@@ -64,13 +58,19 @@ module dvr_chaining_chk #(
   logic [NSLOT*REG_W-1:0] vd_base;
   logic [NSLOT*NGRP-1:0] closed;
   logic [NSLOT*NOPND*REG_W-1:0] op_base;
+  logic [NSLOT*NOPND*(GRP_W+1)-1:0] op_ptr;
+  logic [NSLOT*NOPND*(GRP_W+1)-1:0] op_hi;
   logic [NSLOT-1:0] drain_hold;  // issued during the restore drain
+  logic [NW-1:0] wr_last;
 
   assign slot_valid = u_chain.valid_reg;
   assign head = u_chain.head_reg;
   assign vd_base = u_chain.vd_base_reg;
   assign closed = u_chain.closed_reg;
   assign op_base = u_chain.op_base_reg;
+  assign op_ptr = u_chain.op_ptr_reg;
+  assign op_hi = u_chain.op_hi_reg;
+  assign wr_last = u_chain.wr_last;
   assign drain_hold = u_chain.drain_hold;
 
   // BANK MAP
@@ -87,11 +87,14 @@ module dvr_chaining_chk #(
   endfunction
 
   // READ REQUESTS
+  // A read is arbitrated as a read of its operand's next group, whatever
+  // group it names, and an operand read to its end waits on nothing.
   int req_rank[NR];
   int req_word[NR];
   int req_bank[NR];
   logic [NR-1:0] req_checked;
   logic [NR-1:0] req_blocked;
+  logic [NR-1:0] req_at_end;
 
   always_comb begin
     for (int p = 0; p < NR; p++) begin
@@ -99,13 +102,16 @@ module dvr_chaining_chk #(
       logic [TAG_W-1:0] rank;
       int operand;
       int base;
+      int ptr;
       tag = s_rd_tag[p*TAG_W+:TAG_W];
       rank = tag - head;
       operand = int'(tag) * NOPND + int'(s_rd_opnd[p*OPND_W+:OPND_W]);
       base = int'(op_base[operand*REG_W+:REG_W]);
+      ptr = int'(op_ptr[operand*(GRP_W+1)+:(GRP_W+1)]);
       req_rank[p] = int'(rank);
-      req_word[p] = base * WPR + int'(s_rd_group[p*GRP_W+:GRP_W]);
+      req_word[p] = base * WPR + ptr;
       req_bank[p] = bank_of(req_word[p]);
+      req_at_end[p] = ptr >= int'(op_hi[operand*(GRP_W+1)+:(GRP_W+1)]);
       req_checked[p] = s_rd_valid[p] && !rd_drop[p];
 
       // An older slot blocks the read while the word lies in its
@@ -116,7 +122,8 @@ module dvr_chaining_chk #(
         int offset;
         slot_rank = TAG_W'(s) - head;
         offset = req_word[p] - int'(vd_base[s*REG_W+:REG_W]) * WPR;
-        if (slot_valid[s] && (slot_rank < rank) && (offset >= 0) && (offset < NGRP)) begin
+        if (slot_valid[s] && (slot_rank < rank) && (offset >= 0) && (offset < NGRP) &&
+            !req_at_end[p]) begin
           if (!closed[s*NGRP+offset]) begin
             req_blocked[p] = 1'b1;
           end
@@ -170,13 +177,15 @@ module dvr_chaining_chk #(
   assign save_won = g_lane[0].u_lane.save_win;
 
   // CLOSING ACCEPTS
+  // A write closes its group when it enters its bank queue, not at its
+  // handshake, and a dependent read can be granted in the next cycle.
   logic [NSLOT*NGRP-1:0] closing;
 
   always_comb begin
     closing = '0;
     for (int p = 0; p < NW; p++) begin
-      if (s_wr_valid[p] && s_wr_ready[p] && !wr_drop[p] && s_wr_last[p]) begin
-        closing[{s_wr_tag[p*TAG_W+:TAG_W], s_wr_group[p*GRP_W+:GRP_W]}] = 1'b1;
+      if (wr_req[p] && wr_accept[p] && wr_last[p]) begin
+        closing[{wr_tag[p*TAG_W+:TAG_W], wr_group[p*GRP_W+:GRP_W]}] = 1'b1;
       end
     end
     for (int e = 0; e < TB_DEPTH; e++) begin
@@ -198,7 +207,7 @@ module dvr_chaining_chk #(
 
     a_rd_bank :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        rd_req[p] |-> int'(rd_bank[p*BANK_W+:BANK_W]) == req_bank[p]);
+        rd_req[p] && !req_at_end[p] |-> int'(rd_bank[p*BANK_W+:BANK_W]) == req_bank[p]);
 
     // GRANT
     // A save of an older tag, never an urgent one, can also take the bank

@@ -46,16 +46,16 @@ module dvr_formal_props #(
     s_rd_group,
     m_rd_valid,
     m_rd_err,
-    s_wr_tag,
-    s_wr_group,
-    s_wr_data,
-    s_wr_last,
+    wr_tag,
+    wr_group,
+    wr_data,
     s_ld_tag,
     s_ld_group,
     s_ld_data,
     m_err_valid,
     rd_req,
     rd_drop,
+    rd_late,
     wr_req,
     wr_accept,
     wr_be,
@@ -108,16 +108,16 @@ module dvr_formal_props #(
   input logic [NR*GRP_W-1:0] s_rd_group;
   input logic [NR-1:0] m_rd_valid;
   input logic [NR-1:0] m_rd_err;
-  input logic [NW*TAG_W-1:0] s_wr_tag;
-  input logic [NW*GRP_W-1:0] s_wr_group;
-  input logic [NW*DLEN-1:0] s_wr_data;
-  input logic [NW-1:0] s_wr_last;
+  input logic [NW*TAG_W-1:0] wr_tag;  // writes offered by the port stages
+  input logic [NW*GRP_W-1:0] wr_group;
+  input logic [NW*DLEN-1:0] wr_data;
   input logic [TAG_W-1:0] s_ld_tag;
   input logic [GRP_W-1:0] s_ld_group;
   input logic [DLEN-1:0] s_ld_data;
   input logic [NSRC-1:0] m_err_valid;
   input logic [NR-1:0] rd_req;
   input logic [NR-1:0] rd_drop;
+  input logic [NR-1:0] rd_late;  // arbitrated, then refused
   input logic [NW-1:0] wr_req;
   input logic [NW-1:0] wr_accept;
   input logic [NW*DBYTES-1:0] wr_be;
@@ -134,6 +134,7 @@ module dvr_formal_props #(
   logic [NSLOT-1:0] committed_reg;
   logic [TAG_W-1:0] expected_reg;
   logic [NSLOT-1:0] retire;
+  logic [NW-1:0] wr_last;
   logic [BANKS-1:0] bank_wr_en;
   logic [BANKS*ROW_W-1:0] bank_wr_row;
   logic [BANKS*LANE_BITS-1:0] bank_wr_data;
@@ -145,6 +146,7 @@ module dvr_formal_props #(
   assign committed_reg = u_chain.committed_reg;
   assign expected_reg = u_chain.expected_reg;
   assign retire = u_chain.retire;
+  assign wr_last = u_chain.wr_last;
   assign bank_wr_en = g_lane[0].u_lane.bank_wr_en;
   assign bank_wr_row = g_lane[0].u_lane.bank_wr_row;
   assign bank_wr_data = g_lane[0].u_lane.bank_wr_data;
@@ -348,14 +350,14 @@ module dvr_formal_props #(
     close_now  = '0;
     hit_count  = '0;
     for (int p = 0; p < NW; p++) begin
-      tag = s_wr_tag[p*TAG_W+:TAG_W];
-      full = full_word(vd_reg_q[tag], s_wr_group[p*GRP_W+:GRP_W]);
+      tag = wr_tag[p*TAG_W+:TAG_W];
+      full = full_word(vd_reg_q[tag], wr_group[p*GRP_W+:GRP_W]);
       wr_take[p] = wr_req[p] && wr_accept[p];
       wr_hit[p] = wr_take[p] && full == watch_full;
       wr_bank_model[p*BANK_W+:BANK_W] = map_bank(WORD_W'(full));
       if (wr_hit[p]) begin
         accept_now[tag] = 1'b1;
-        close_now[tag] = close_now[tag] | s_wr_last[p];
+        close_now[tag] = close_now[tag] | wr_last[p];
         hit_count = hit_count + 1'b1;
       end
     end
@@ -382,7 +384,7 @@ module dvr_formal_props #(
     logic [GRP_W-1:0] group;
     for (int p = 0; p < NR; p++) begin
       group = s_rd_group[p*GRP_W+:GRP_W];
-      rd_take[p] = rd_req[p] && s_rd_ready[p];
+      rd_take[p] = rd_req[p] && !rd_late[p] && s_rd_ready[p];
       rd_watch[p] = rd_take[p] && s_rd_tag[p*TAG_W+:TAG_W] == watch_tag &&
           s_rd_opnd[p*OPND_W+:OPND_W] == watch_opnd;
       rd_watch_hit[p] = rd_watch[p] && full_word(op_base_q, group) == watch_full;
@@ -500,8 +502,8 @@ module dvr_formal_props #(
     end
     for (int p = NW - 1; p >= 0; p--) begin
       if (wr_hit[p]) begin
-        pick_tag  = s_wr_tag[p*TAG_W+:TAG_W];
-        pick_data = s_wr_data[p*DLEN+:LANE_BITS];
+        pick_tag  = wr_tag[p*TAG_W+:TAG_W];
+        pick_data = wr_data[p*DLEN+:LANE_BITS];
         pick_be   = wr_be[p*DBYTES+:LANE_BYTES];
       end
     end
@@ -665,7 +667,7 @@ module dvr_formal_props #(
       grant_d1_q <= s_rd_ready;
       grant_d2_q <= grant_d1_q;
       grant_d3_q <= grant_d2_q;
-      drop_d1_q  <= rd_drop & s_rd_ready;
+      drop_d1_q  <= (rd_drop | rd_late) & s_rd_ready;
       drop_d2_q  <= drop_d1_q;
       drop_d3_q  <= drop_d2_q;
       for (int p = 0; p < NR; p++) begin

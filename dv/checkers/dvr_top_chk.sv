@@ -48,6 +48,7 @@ module dvr_top_chk #(
     s_ld_ready,
     s_ld_tag,
     m_ld_tag_ready,
+    m_ld_accept,
     s_xl_valid,
     s_xl_ready,
     s_xl_tag,
@@ -109,6 +110,7 @@ module dvr_top_chk #(
   input logic s_ld_ready;
   input logic [TAG_W-1:0] s_ld_tag;
   input logic [NSLOT-1:0] m_ld_tag_ready;
+  input logic m_ld_accept;
   input logic s_xl_valid;
   input logic s_xl_ready;
   input logic [TAG_W-1:0] s_xl_tag;
@@ -218,14 +220,14 @@ module dvr_top_chk #(
   a_xl_latency :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_xl_valid == xl_taken_pipe[XL_LATENCY-1]);
 
-  // WRITE AND LOAD READIES
-  a_wr_ready_valid :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) (s_wr_ready & ~s_wr_valid) == '0);
+  // LOAD READY AND ACCEPTANCE
   a_ld_ready_valid :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) s_ld_ready |-> s_ld_valid);
   a_ld_tag_ready_taken :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       s_ld_valid && m_ld_tag_ready[s_ld_tag] |-> s_ld_ready);
+  a_ld_accept_after_leave :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) m_ld_accept |-> $past(tb_leave != '0));
 
   // ERROR REPORTS
   for (genvar s = 0; s < NSRC; s++) begin : g_err

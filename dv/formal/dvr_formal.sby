@@ -27,7 +27,7 @@ unbounded: abc pdr
 bounded: abc bmc3
 
 [script]
-read_slang -DFORMAL -I. --top dvr_formal_top dvr_map.v dvr_body.v dvr_byteen.v dvr_hazard.v dvr_ready.v dvr_tbflag.v dvr_spec.v dvr_slots.v dvr_chain.v dvr_ram.v dvr_bank.v dvr_rdarb.v dvr_wrbuf.v dvr_undo.v dvr_lane.v dvr_xlane.v dvr_top.v dvr_formal_props.sv dvr_formal_top.sv
+read_slang -DFORMAL -I. --top dvr_formal_top dvr_map.v dvr_body.v dvr_byteen.v dvr_hazard.v dvr_ready.v dvr_tbflag.v dvr_spec.v dvr_slots.v dvr_wrport.v dvr_chain.v dvr_ram.v dvr_bank.v dvr_rdarb.v dvr_wrbuf.v dvr_undo.v dvr_lane.v dvr_xlane.v dvr_top.v dvr_formal_props.sv dvr_formal_top.sv
 prep -top dvr_formal_top
 flatten
 hazard: select -set keep c:*a_read_raw c:*a_read_war %u c:*a_write_waw %u c:*a_write_war %u c:*a_write_open %u c:*a_slots_match %u
@@ -54,6 +54,7 @@ rtl/dvr_ready.v
 rtl/dvr_tbflag.v
 rtl/dvr_spec.v
 rtl/dvr_slots.v
+rtl/dvr_wrport.v
 rtl/dvr_chain.v
 rtl/dvr_ram.v
 rtl/dvr_bank.v

@@ -7,6 +7,7 @@ rtl/dvr_ready.v
 rtl/dvr_tbflag.v
 rtl/dvr_spec.v
 rtl/dvr_slots.v
+rtl/dvr_wrport.v
 rtl/dvr_chain.v
 dv/checkers/dvr_chain_chk.sv
 dv/unit/chain/tb_chain.sv

@@ -57,6 +57,7 @@ module tb #(
   logic [NR*GRP_W-1:0] rd_group;
   logic [NR-1:0] rd_req;
   logic [NR-1:0] rd_drop;
+  logic [NR-1:0] rd_late;
   logic [NR*ERR_W-1:0] rd_err_code;
   logic [NR-1:0] rd_hazard;
   logic [NR*BANK_W-1:0] rd_bank;
@@ -80,18 +81,28 @@ module tb #(
   logic rel_valid;
   logic [TAG_W-1:0] rel_tag;
   logic [OPND_W-1:0] rel_opnd;
-  logic [NW-1:0] wr_valid;
+  logic [NW-1:0] s_wr_valid;
+  logic [NW-1:0] s_wr_ready;
+  logic [NW*TAG_W-1:0] s_wr_tag;
+  logic [NW*GRP_W-1:0] s_wr_group;
+  logic [NW*DLEN-1:0] s_wr_data;
+  logic [NW*DBYTES-1:0] s_wr_elem_en;
+  logic [NW-1:0] s_wr_last;
+  logic [NW-1:0] wr_req;
   logic [NW*TAG_W-1:0] wr_tag;
   logic [NW*GRP_W-1:0] wr_group;
-  logic [NW*DBYTES-1:0] wr_elem_en;
-  logic [NW-1:0] wr_last;
-  logic [NW-1:0] wr_req;
-  logic [NW-1:0] wr_drop;
   logic [NW*BANK_W-1:0] wr_bank;
   logic [NW*ROW_W-1:0] wr_row;
   logic [NW*TAG_W-1:0] wr_age;
   logic [NW*DBYTES-1:0] wr_be;
+  logic [NW*DLEN-1:0] wr_data;
   logic [NW-1:0] wr_accept;
+  logic m_wr_oldest_valid;
+  logic [TAG_W-1:0] m_wr_oldest_tag;
+  logic [NW-1:0] m_wr_accept;
+  logic [NW*TAG_W-1:0] m_wr_accept_tag;
+  logic [NW*GRP_W-1:0] m_wr_accept_group;
+  logic m_ld_accept;
   logic ld_valid;
   logic [TAG_W-1:0] ld_tag;
   logic [GRP_W-1:0] ld_group;
@@ -407,18 +418,19 @@ module tb #(
   endfunction
 
   function automatic bit m_complete(int t);
-    if (!m_committed[t] || tag_busy[t]) return 0;
+    if (!m_committed[t] || tag_busy[t] || st_has(t)) return 0;
     if (m_dest_open(t)) return 0;
     for (int o = 0; o < NOPND; o++) if (m_op_rd[t][o] && m_op_ptr[t][o] < m_op_hi[t][o]) return 0;
     for (int o = 0; o < NOPND; o++) if (m_op_held[t][o]) return 0;
     return 1;
   endfunction
 
-  // One free entry is kept for every open instruction older than the tag
+  // Free entries kept for the open instructions older than the tag: two for
+  // the oldest of them and one for every other
   function automatic int m_open_older(int t);
     int n = 0;
     for (int s = 0; s < NSLOT; s++) if (m_older(s, t) && m_dest_open(s)) n++;
-    return n;
+    return (n > 0) ? n + 1 : 0;
   endfunction
 
   function automatic logic [NSLOT-1:0] m_ld_ready();
@@ -542,7 +554,7 @@ module tb #(
   // Issue ready without the reservation bound
   function automatic bit m_iss_clear();
     return rst_n && !s_kill_valid && !m_valid[m_expected] && !m_kill_rec && !rb_busy &&
-        !tag_held[m_expected] && !tag_busy[m_expected];
+        !tag_held[m_expected] && !tag_busy[m_expected] && !st_has(m_expected);
   endfunction
 
   function automatic bit m_kill_ready();
@@ -571,10 +583,87 @@ module tb #(
     return m_valid[t] && m_spec[t] && !m_committed[t] && !m_touched[t][j] && be != '0;
   endfunction
 
+  // WRITE PORT STAGES
+  // Writes taken at a port wait here in arrival order until the lane takes
+  // the one the unit offers, or the unit refuses one. A write's slot, its
+  // destination and its range are checked at the handshake, and the rest
+  // in every cycle.
+  typedef struct {
+    int port;
+    int tag;
+    int group;
+    bit last;
+    logic [DBYTES-1:0] en;
+    int code;
+    bit kept;
+    longint seq;
+  } st_entry_t;
+
+  st_entry_t st[$];
+  longint st_seq_next;
+  int st_offer[NW];  // entry the unit must offer, or -1
+  int st_refuse[NW];  // entry the unit must refuse, or -1
+  bit e_acc_valid[NW];  // acceptance pulses expected in the next cycle
+  int e_acc_tag[NW];
+  int e_acc_group[NW];
+  bit e_ld_accept;
+  longint watch_seq[NW];  // directed write followed to its end, or -1
+  int watch_code[NW];  // -1 while it waits, -2 when killed
+
+  function automatic bit st_has(int t);
+    foreach (st[i]) if (st[i].tag == t) return 1;
+    return 0;
+  endfunction
+
+  function automatic int st_code(int i);
+    if (!m_valid[st[i].tag]) return ERR_NOTAG;
+    if (st[i].code != ERR_NONE) return st[i].code;
+    if (m_closed[st[i].tag][st[i].group]) return ERR_CLOSED;
+    return ERR_NONE;
+  endfunction
+
+  function automatic bit st_checked(int i);
+    return !m_hold() && !m_drain_hold[st[i].tag];
+  endfunction
+
+  function automatic bit st_hazard(int i);
+    int word = m_vd_reg[st[i].tag] * WPR + st[i].group;
+    return m_writer_open(st[i].tag, word) || m_reader_ahead(st[i].tag, word);
+  endfunction
+
+  // Oldest instruction first, then arrival, for the offer; arrival alone
+  // for the refusal
+  function automatic void st_pick();
+    for (int p = 0; p < NW; p++) begin
+      st_offer[p]  = -1;
+      st_refuse[p] = -1;
+    end
+    foreach (st[i]) begin
+      int p = st[i].port;
+      if (!st_checked(i)) continue;
+      if (st_code(i) != ERR_NONE) begin
+        if (st_refuse[p] < 0) st_refuse[p] = i;
+      end else if (!st_hazard(i)) begin
+        if (st_offer[p] < 0 || m_seq[st[i].tag] < m_seq[st[st_offer[p]].tag]) st_offer[p] = i;
+      end
+    end
+  endfunction
+
+  function automatic void st_reset();
+    st.delete();
+    for (int p = 0; p < NW; p++) begin
+      e_acc_valid[p] = 0;
+      watch_seq[p] = -1;
+      watch_code[p] = -1;
+    end
+    e_ld_accept = 0;
+  endfunction
+
   // REQUESTER AND LANE MODELS
   bit g_is_load[NSLOT];
   int g_port[NSLOT][NGRP];  // write port of each destination group
   int g_left[NSLOT][NGRP];  // writes or returns still to send
+  bit g_sent_last[NSLOT][NGRP];  // the closing write is taken
   bit iss_is_load;
 
   bit rd_hold[NR];
@@ -687,6 +776,7 @@ module tb #(
   int cov_xl_frac;
 
   function automatic void lane_reset();
+    st_reset();
     q_tag.delete();
     q_life.delete();
     for (int e = 0; e < TB_DEPTH; e++) b_valid[e] = 0;
@@ -929,8 +1019,14 @@ module tb #(
       if (j < 0 || j >= NGRP) j = $urandom_range(NGRP - 1);
     end
     if (m_read_code(t, o, j) == ERR_NONE) return;
+    // At most one port holds a read that waits to be refused, so the legal
+    // reads always have ports.
     for (int q = 0; q < NR; q++) begin
       if (q != p && rd_valid[q] && rd_tag[q*TAG_W+:TAG_W] == t && rd_opnd[q*OPND_W+:OPND_W] == o)
+        return;
+      if (q != p && rd_valid[q] && rd_hold[q] && m_read_code(
+              rd_tag[q*TAG_W+:TAG_W], rd_opnd[q*OPND_W+:OPND_W], rd_group[q*GRP_W+:GRP_W]
+          ) != ERR_NONE && m_read_code(t, o, j) > ERR_OPERAND)
         return;
     end
     rd_valid[p] = 1'b1;
@@ -1065,11 +1161,12 @@ module tb #(
           rd_group[p*GRP_W+:GRP_W] = GRP_W'(m_op_ptr[t][n]);
         end
       end
+      // A read refused after its grant is held until then, like a legal one
       if (rd_valid[p]) begin
         t = rd_tag[p*TAG_W+:TAG_W];
         n = rd_opnd[p*OPND_W+:OPND_W];
         j = rd_group[p*GRP_W+:GRP_W];
-        rd_hold[p] = m_read_code(t, n, j) == ERR_NONE;
+        rd_hold[p] = m_read_code(t, n, j) != ERR_NOTAG && m_read_code(t, n, j) != ERR_OPERAND;
       end
     end
 
@@ -1116,25 +1213,28 @@ module tb #(
     end
 
     // WRITES
+    // A group's writes are drawn until its closing write is taken, since
+    // the writes taken before it wait in the port stage.
     for (int p = 0; p < NW; p++) begin
-      wr_valid[p] = 1'b0;
-      wr_last[p] = 1'b0;
+      s_wr_valid[p] = 1'b0;
+      s_wr_last[p] = 1'b0;
+      for (int k = 0; k < DLEN / 32; k++) s_wr_data[p*DLEN+k*32+:32] = $urandom;
       en = '0;
       for (int k = 0; k < DBYTES; k++) en[k] = chance(75);
       if (chance(20)) en = '1;
-      wr_elem_en[p*DBYTES+:DBYTES] = en;
+      s_wr_elem_en[p*DBYTES+:DBYTES] = en;
       if (d_wr[p]) begin
-        wr_valid[p] = 1'b1;
-        wr_tag[p*TAG_W+:TAG_W] = TAG_W'(d_wr_tag[p]);
-        wr_group[p*GRP_W+:GRP_W] = GRP_W'(d_wr_group[p]);
-        wr_last[p] = d_wr_last[p];
-        wr_elem_en[p*DBYTES+:DBYTES] = d_wr_en[p];
+        s_wr_valid[p] = 1'b1;
+        s_wr_tag[p*TAG_W+:TAG_W] = TAG_W'(d_wr_tag[p]);
+        s_wr_group[p*GRP_W+:GRP_W] = GRP_W'(d_wr_group[p]);
+        s_wr_last[p] = d_wr_last[p];
+        s_wr_elem_en[p*DBYTES+:DBYTES] = d_wr_en[p];
       end else if (random_on && inject_on && chance(3)) begin
         if (bad_write(0, t, j)) begin
-          wr_valid[p] = 1'b1;
-          wr_tag[p*TAG_W+:TAG_W] = TAG_W'(t);
-          wr_group[p*GRP_W+:GRP_W] = GRP_W'(j);
-          wr_last[p] = chance(50);
+          s_wr_valid[p] = 1'b1;
+          s_wr_tag[p*TAG_W+:TAG_W] = TAG_W'(t);
+          s_wr_group[p*GRP_W+:GRP_W] = GRP_W'(j);
+          s_wr_last[p] = chance(50);
         end
       end else if (random_on && chance(80)) begin
         count = 0;
@@ -1143,17 +1243,19 @@ module tb #(
           t = i / NGRP;
           j = i % NGRP;
           if (!m_valid[t] || g_is_load[t] || !m_has_dest[t]) continue;
-          if (j < m_dlo[t] || j >= m_dhi[t] || m_closed[t][j] || g_port[t][j] != p) continue;
+          if (j < m_dlo[t] || j >= m_dhi[t] || m_closed[t][j] || g_sent_last[t][j] ||
+              g_port[t][j] != p)
+            continue;
           count++;
           if ($urandom_range(count - 1) == 0) pick = i;
         end
         if (pick >= 0) begin
           t = pick / NGRP;
           j = pick % NGRP;
-          wr_valid[p] = 1'b1;
-          wr_tag[p*TAG_W+:TAG_W] = TAG_W'(t);
-          wr_group[p*GRP_W+:GRP_W] = GRP_W'(j);
-          wr_last[p] = g_left[t][j] == 1;
+          s_wr_valid[p] = 1'b1;
+          s_wr_tag[p*TAG_W+:TAG_W] = TAG_W'(t);
+          s_wr_group[p*GRP_W+:GRP_W] = GRP_W'(j);
+          s_wr_last[p] = g_left[t][j] == 1;
         end
       end
     end
@@ -1425,6 +1527,8 @@ module tb #(
   task automatic check_outputs();
     int t, o, j, n, code, bank, row, word;
     bit hazard;
+    bit late;
+    bit at_end;
     logic [NSLOT-1:0] ready;
 
     // TRANSFER BUFFER FLAGS, ONE CYCLE BEHIND
@@ -1459,8 +1563,8 @@ module tb #(
     end
 
     if (!rst_n) begin
-      if (s_iss_ready || rd_req != 0 || rd_drop != 0 || rd_hazard != 0 || wr_req != 0 || wr_drop != 0 ||
-          ld_push || ld_drop || ld_tag_ready != 0 || s_kill_ready || reserve_ask)
+      if (s_iss_ready || rd_req != 0 || rd_drop != 0 || rd_hazard != 0 || wr_req != 0 ||
+          s_wr_ready != 0 || ld_push || ld_drop || ld_tag_ready != 0 || s_kill_ready || reserve_ask)
         fail("output active in reset");
       last_kill_code = -1;
       return;
@@ -1502,22 +1606,29 @@ module tb #(
       code = m_read_code(t, o, j);
       last_rd_code[p] = code;
       cov_rd[code]++;
-      if (rd_drop[p] !== (code != ERR_NONE) || (code != ERR_NONE && rd_err_code[p*ERR_W+:ERR_W] != code)) begin
+      // ERR_RANGE and ERR_ORDER come after the grant, which the read takes
+      // as a read of the operand's next group.
+      late = code == ERR_RANGE || code == ERR_ORDER;
+      if (rd_drop[p] !== (code == ERR_NOTAG || code == ERR_OPERAND) || rd_late[p] !== late ||
+          (code != ERR_NONE && rd_err_code[p*ERR_W+:ERR_W] != code)) begin
         fail($sformatf(
-             "read port %0d tag %0d opnd %0d group %0d: drop %b code %0d, model code %0d",
+             "read port %0d tag %0d opnd %0d group %0d: drop %b late %b code %0d, model code %0d",
              p,
              t,
              o,
              j,
              rd_drop[p],
+             rd_late[p],
              rd_err_code[p*ERR_W+:ERR_W],
              code
              ));
         continue;
       end
-      if (code != ERR_NONE) continue;
+      if (code == ERR_NOTAG || code == ERR_OPERAND) continue;
+      j = m_op_ptr[t][o];
+      at_end = j >= m_op_hi[t][o];
       word   = m_op_reg[t][o] * WPR + j;
-      hazard = m_writer_open(t, word);
+      hazard = !at_end && m_writer_open(t, word);
       if (hazard) cov_raw++;
       if (m_drain_hold[t]) cov_drain_hold++;
       hazard = hazard || m_drain_hold[t];
@@ -1534,7 +1645,7 @@ module tb #(
              ));
       end
       m_map(m_op_reg[t][o], j, bank, row);
-      if (rd_bank[p*BANK_W+:BANK_W] != bank || rd_row[p*ROW_W+:ROW_W] != row) begin
+      if (!at_end && (rd_bank[p*BANK_W+:BANK_W] != bank || rd_row[p*ROW_W+:ROW_W] != row)) begin
         fail($sformatf(
              "read port %0d bank %0d row %0d, model %0d %0d",
              p,
@@ -1548,43 +1659,77 @@ module tb #(
         fail($sformatf("read port %0d age %0d", p, rd_age[p*TAG_W+:TAG_W]));
     end
 
-    // WRITE CHECK
+    // WRITE PORT STAGES
+    // Readies from the stage's entries, the offer and the refusal expected
+    // of every port, and the acceptance pulses of the last cycle
+    st_pick();
     for (int p = 0; p < NW; p++) begin
-      last_wr_code[p] = -1;
-      if (!wr_valid[p]) begin
-        if (wr_req[p] || wr_drop[p]) fail($sformatf("write port %0d active without valid", p));
-        continue;
+      int pool;
+      bit kept;
+      bit ready_exp;
+      pool = 0;
+      kept = 0;
+      foreach (st[i]) begin
+        if (st[i].port != p) continue;
+        if (st[i].kept) kept = 1;
+        else pool++;
       end
-      t = wr_tag[p*TAG_W+:TAG_W];
-      j = wr_group[p*GRP_W+:GRP_W];
-      code = m_write_code(t, j, 0);
-      last_wr_code[p] = code;
-      cov_wr[code]++;
-      if (wr_drop[p] !== (code != ERR_NONE)) begin
+      ready_exp = pool < 2 || (!kept && m_wr_oldest_valid && s_wr_tag[p*TAG_W+:TAG_W] == m_wr_oldest_tag);
+      if (s_wr_ready[p] !== ready_exp)
         fail($sformatf(
-             "write port %0d tag %0d group %0d: drop %b, model code %0d", p, t, j, wr_drop[p], code
-             ));
-        continue;
-      end
-      if (code != ERR_NONE) continue;
-      word = m_vd_reg[t] * WPR + j;
-      if (m_writer_open(t, word)) cov_waw++;
-      else if (m_reader_ahead(t, word)) begin
-        cov_war++;
-        if (!m_reader_ahead_ports(t, word)) cov_xl_war++;
-      end
-      hazard = m_writer_open(t, word) || m_reader_ahead(t, word);
-      if (m_drain_hold[t]) cov_drain_hold++;
-      if (wr_req[p] !== (!hazard && !m_hold() && !m_drain_hold[t])) begin
-        fail($sformatf(
-             "write port %0d tag %0d group %0d: req %b, model hazard %b hold %b",
+             "write port %0d: ready %b with %0d pool entries and the kept one %s, tag %0d, oldest %b %0d",
              p,
-             t,
-             j,
-             wr_req[p],
-             hazard,
-             m_hold()
+             s_wr_ready[p],
+             pool,
+             kept ? "held" : "free",
+             s_wr_tag[p*TAG_W+:TAG_W],
+             m_wr_oldest_valid,
+             m_wr_oldest_tag
              ));
+      if (m_wr_accept[p] !== e_acc_valid[p] || (e_acc_valid[p] &&
+          (m_wr_accept_tag[p*TAG_W+:TAG_W] != e_acc_tag[p] ||
+           m_wr_accept_group[p*GRP_W+:GRP_W] != e_acc_group[p])))
+        fail($sformatf(
+             "write port %0d: acceptance %b tag %0d group %0d, model %b %0d %0d",
+             p,
+             m_wr_accept[p],
+             m_wr_accept_tag[p*TAG_W+:TAG_W],
+             m_wr_accept_group[p*GRP_W+:GRP_W],
+             e_acc_valid[p],
+             e_acc_tag[p],
+             e_acc_group[p]
+             ));
+
+      foreach (st[i]) begin
+        if (st[i].port != p || !st_checked(i) || st_code(i) != ERR_NONE) continue;
+        word = m_vd_reg[st[i].tag] * WPR + st[i].group;
+        if (m_writer_open(st[i].tag, word)) cov_waw++;
+        else if (m_reader_ahead(st[i].tag, word)) begin
+          cov_war++;
+          if (!m_reader_ahead_ports(st[i].tag, word)) cov_xl_war++;
+        end
+        if (m_drain_hold[st[i].tag]) cov_drain_hold++;
+      end
+
+      last_wr_code[p] = -1;
+      if (st_refuse[p] >= 0) last_wr_code[p] = st_code(st_refuse[p]);
+      if (wr_req[p] !== (st_offer[p] >= 0)) begin
+        fail($sformatf("write port %0d: offer %b, model entry %0d", p, wr_req[p], st_offer[p]));
+        continue;
+      end
+      if (st_offer[p] < 0) continue;
+      t = st[st_offer[p]].tag;
+      j = st[st_offer[p]].group;
+      if (wr_tag[p*TAG_W+:TAG_W] != t || wr_group[p*GRP_W+:GRP_W] != j) begin
+        fail($sformatf(
+             "write port %0d offers tag %0d group %0d, model tag %0d group %0d",
+             p,
+             wr_tag[p*TAG_W+:TAG_W],
+             wr_group[p*GRP_W+:GRP_W],
+             t,
+             j
+             ));
+        continue;
       end
       if (wr_save[p] !== m_save(t, j, wr_be[p*DBYTES+:DBYTES])) begin
         fail($sformatf(
@@ -1617,7 +1762,7 @@ module tb #(
              row
              ));
       end
-      if (wr_be[p*DBYTES+:DBYTES] !== m_be(t, j, wr_elem_en[p*DBYTES+:DBYTES])) begin
+      if (wr_be[p*DBYTES+:DBYTES] !== m_be(t, j, st[st_offer[p]].en)) begin
         fail($sformatf(
              "write port %0d tag %0d group %0d eew %0d elem0 %0d vstart %0d vl %0d en %h: be %h, model %h",
              p,
@@ -1627,16 +1772,28 @@ module tb #(
              m_vd_elem0[t],
              m_vstart[t],
              m_vl[t],
-             wr_elem_en[p*DBYTES+:DBYTES],
+             st[st_offer[p]].en,
              wr_be[p*DBYTES+:DBYTES],
              m_be(
-                 t, j, wr_elem_en[p*DBYTES+:DBYTES]
+                 t, j, st[st_offer[p]].en
              )
              ));
       end
       if (wr_age[p*TAG_W+:TAG_W] != m_rank(t))
         fail($sformatf("write port %0d age %0d", p, wr_age[p*TAG_W+:TAG_W]));
     end
+
+    // The oldest open tag shown from a flop follows the closing writes a
+    // cycle late, so it may name a slot that has just closed but never one
+    // with an open slot older.
+    for (int s = 0; s < NSLOT; s++) begin
+      if (m_dest_open(s) && !m_wr_oldest_valid)
+        fail($sformatf("m_wr_oldest_valid low while slot %0d is open", s));
+      if (m_dest_open(s) && m_wr_oldest_valid && m_older(s, m_wr_oldest_tag))
+        fail($sformatf("m_wr_oldest_tag %0d while the older slot %0d is open", m_wr_oldest_tag, s));
+    end
+    if (m_ld_accept !== e_ld_accept)
+      fail($sformatf("m_ld_accept %b, model %b", m_ld_accept, e_ld_accept));
 
     // LOAD PORT
     ready = m_ld_ready();
@@ -1735,6 +1892,7 @@ module tb #(
       m_ldlast[t][g] = 0;
       g_port[t][g]   = $urandom_range(NW - 1);
       g_left[t][g]   = 1 + (chance(40) ? $urandom_range(2) : 0);
+      g_sent_last[t][g] = 0;
     end
     for (int o = 0; o < NOPND; o++) begin
       bit decl;
@@ -1771,6 +1929,8 @@ module tb #(
   task automatic m_update();
     bit retire[NSLOT];
     bit killed[NSLOT];
+    int gone[$];
+    bit kept_free[NW];
     bit kill_take;
     int t, o, j, word, oldest;
 
@@ -1813,8 +1973,11 @@ module tb #(
       end
     end
 
-    // Read grants, checked against the writers they must wait for
+    // Read grants, checked against the writers they must wait for. A read
+    // refused after its grant frees its port and moves no pointer.
     for (int p = 0; p < NR; p++) begin
+      if (rd_grant[p] && (last_rd_code[p] == ERR_RANGE || last_rd_code[p] == ERR_ORDER))
+        rd_hold[p] = 0;
       if (!rd_grant[p] || last_rd_code[p] != ERR_NONE) continue;
       t = rd_tag[p*TAG_W+:TAG_W];
       o = rd_opnd[p*OPND_W+:OPND_W];
@@ -1827,29 +1990,83 @@ module tb #(
       m_op_ptr[t][o]++;
     end
 
-    // Write accepts, checked against older writers and readers
+    // Write port stages: the accepted write, the refused one and the writes
+    // of killed tags leave, and the writes taken at the ports arrive.
+    // The kept entry is free for a handshake only when it was free at the
+    // start of the cycle.
+    gone.delete();
     for (int p = 0; p < NW; p++) begin
-      if (last_wr_code[p] > 0 && killed[wr_tag[p*TAG_W+:TAG_W]]) cov_killed_drop++;
-      if (last_wr_code[p] > 0 && !killed[wr_tag[p*TAG_W+:TAG_W]]) begin
-        e_valid[SRC_WRITE+p] = 1;
-        e_code[SRC_WRITE+p]  = last_wr_code[p];
-        e_tag[SRC_WRITE+p]   = wr_tag[p*TAG_W+:TAG_W];
-      end
-      if (!wr_accept[p]) continue;
-      t = wr_tag[p*TAG_W+:TAG_W];
-      j = wr_group[p*GRP_W+:GRP_W];
-      word = m_vd_reg[t] * WPR + j;
-      if (m_writer_open(t, word)) fail($sformatf("write of tag %0d accepted under WAW", t));
-      if (m_reader_ahead(t, word)) fail($sformatf("write of tag %0d accepted under WAR", t));
-      cov_order_checks++;
-      cov_accept++;
-      cov_be[m_vd_elem0[t]?5 : m_vd_eew[t]]++;
-      if (g_left[t][j] > 1) g_left[t][j]--;
-      if (wr_last[p]) m_closed[t][j] = 1;
-      if (last_wr_save[p]) m_touched[t][j] = 1;
-      q_tag.push_back(t);
-      q_life.push_back($urandom_range(1, 4));
+      kept_free[p] = 1;
+      foreach (st[i]) if (st[i].port == p && st[i].kept) kept_free[p] = 0;
     end
+    for (int p = 0; p < NW; p++) begin
+      e_acc_valid[p] = 0;
+      if (wr_accept[p] && st_offer[p] >= 0) begin
+        st_entry_t w;
+        w = st[st_offer[p]];
+        t = w.tag;
+        j = w.group;
+        word = m_vd_reg[t] * WPR + j;
+        if (m_writer_open(t, word)) fail($sformatf("write of tag %0d accepted under WAW", t));
+        if (m_reader_ahead(t, word)) fail($sformatf("write of tag %0d accepted under WAR", t));
+        cov_order_checks++;
+        cov_accept++;
+        cov_be[m_vd_elem0[t]?5 : m_vd_eew[t]]++;
+        cov_wr[ERR_NONE]++;
+        if (w.last) m_closed[t][j] = 1;
+        if (last_wr_save[p]) m_touched[t][j] = 1;
+        q_tag.push_back(t);
+        q_life.push_back($urandom_range(1, 4));
+        e_acc_valid[p] = !killed[t];
+        e_acc_tag[p] = t;
+        e_acc_group[p] = j;
+        if (w.seq == watch_seq[p]) watch_code[p] = killed[t] ? -2 : ERR_NONE;
+        gone.push_back(st_offer[p]);
+      end
+      if (st_refuse[p] >= 0) begin
+        t = st[st_refuse[p]].tag;
+        if (killed[t]) begin
+          cov_killed_drop++;
+        end else begin
+          e_valid[SRC_WRITE+p] = 1;
+          e_code[SRC_WRITE+p]  = last_wr_code[p];
+          e_tag[SRC_WRITE+p]   = t;
+          cov_wr[last_wr_code[p]]++;
+        end
+        if (st[st_refuse[p]].seq == watch_seq[p]) watch_code[p] = killed[t] ? -2 : last_wr_code[p];
+        gone.push_back(st_refuse[p]);
+      end
+    end
+    foreach (st[i]) begin
+      if (killed[st[i].tag] && !(i inside {gone})) begin
+        if (st[i].seq == watch_seq[st[i].port]) watch_code[st[i].port] = -2;
+        gone.push_back(i);
+      end
+    end
+    gone.sort();
+    for (int k = gone.size() - 1; k >= 0; k--) st.delete(gone[k]);
+
+    for (int p = 0; p < NW; p++) begin
+      st_entry_t w;
+      if (!s_wr_valid[p] || !s_wr_ready[p] || killed[s_wr_tag[p*TAG_W+:TAG_W]]) continue;
+      w.port = p;
+      w.tag = s_wr_tag[p*TAG_W+:TAG_W];
+      w.group = s_wr_group[p*GRP_W+:GRP_W];
+      w.last = s_wr_last[p];
+      w.en = s_wr_elem_en[p*DBYTES+:DBYTES];
+      w.seq = st_seq_next++;
+      w.code = m_write_code(w.tag, w.group, 0);
+      if (w.code == ERR_CLOSED) w.code = ERR_NONE;
+      w.kept = kept_free[p] && m_wr_oldest_valid && w.tag == m_wr_oldest_tag;
+      st.push_back(w);
+      if (d_wr[p]) watch_seq[p] = w.seq;
+      if (m_valid[w.tag] && w.group < NGRP) begin
+        if (g_left[w.tag][w.group] > 1) g_left[w.tag][w.group]--;
+        else if (w.last) g_sent_last[w.tag][w.group] = 1;
+      end
+    end
+    e_ld_accept = 0;
+    for (int e = 0; e < TB_DEPTH; e++) if (tb_leave[e] && !killed[b_tag[e]]) e_ld_accept = 1;
 
     // Buffer leaves, checked for hazards in check_outputs
     for (int e = 0; e < TB_DEPTH; e++) begin
@@ -2050,24 +2267,38 @@ module tb #(
     while (rd_hold[p]) step();
   endtask
 
-  task automatic expect_write(int p, int t, int j, bit last, logic [DBYTES-1:0] en, int code,
-                              string what);
-    d_wr[p] = 1;
-    d_wr_tag[p] = t;
-    d_wr_group[p] = j;
-    d_wr_last[p] = last;
-    d_wr_en[p] = en;
-    step();
-    if (last_wr_code[p] != code)
-      fail($sformatf("%s: model code %0d, expected %0d", what, last_wr_code[p], code));
-    while (code == ERR_NONE && !wr_accept[p]) begin
+  // Offers a write until its port stage takes it
+  task automatic offer_write(int p, int t, int j, bit last, logic [DBYTES-1:0] en, string what);
+    int tries = 0;
+    watch_seq[p] = -1;
+    watch_code[p] = -1;
+    do begin
       d_wr[p] = 1;
       d_wr_tag[p] = t;
       d_wr_group[p] = j;
       d_wr_last[p] = last;
       d_wr_en[p] = en;
       step();
+      tries++;
+    end while (watch_seq[p] < 0 && tries < 50);
+    if (watch_seq[p] < 0) fail({what, ": write not taken"});
+  endtask
+
+  // Waits until the write taken last on the port is accepted or refused
+  task automatic finish_write(int p, int code, string what);
+    int tries = 0;
+    while (watch_seq[p] >= 0 && watch_code[p] == -1 && tries < 200) begin
+      step();
+      tries++;
     end
+    if (watch_code[p] != code)
+      fail($sformatf("%s: outcome %0d, expected %0d", what, watch_code[p], code));
+  endtask
+
+  task automatic expect_write(int p, int t, int j, bit last, logic [DBYTES-1:0] en, int code,
+                              string what);
+    offer_write(p, t, j, last, en, what);
+    finish_write(p, code, what);
   endtask
 
   task automatic expect_load(int t, int j, bit last, int code, string what);
@@ -2371,15 +2602,11 @@ module tb #(
     set_dest(9, 0, 0);
     expect_issue(ERR_NONE, "writer of the held group", 1);
 
+    offer_write(0, w, 0, 1, '1, "write under a held cross-lane operand");
     for (int i = 0; i < 4; i++) begin
       d_xl = 1;
       d_xl_tag = a;
       d_xl_opnd = 1;
-      d_wr[0] = 1;
-      d_wr_tag[0] = w;
-      d_wr_group[0] = 0;
-      d_wr_last[0] = 1;
-      d_wr_en[0] = '1;
       step();
       if (wr_accept[0] || wr_req[0]) fail("write accepted under a held cross-lane operand");
       if (!lk_inflight || !lk_xlane || lk_released || lk_base != 8 || lk_eew != 0 || lk_emul != 1)
@@ -2399,7 +2626,7 @@ module tb #(
     d_xl_opnd = 1;
     step();
     if (!lk_released) fail("release not seen in the next cycle");
-    expect_write(0, w, 0, 1, '1, ERR_NONE, "write after the release");
+    finish_write(0, ERR_NONE, "write after the release");
 
     // f: vs1 v20 cross-lane at EEW 8 and LMUL 1/4
     f = m_expected;
@@ -2709,9 +2936,10 @@ module tb #(
     rd_tag   = '0;
     rd_opnd  = '0;
     rd_group = '0;
-    wr_valid = '0;
-    wr_tag   = '0;
-    wr_group = '0;
+    s_wr_valid = '0;
+    s_wr_tag = '0;
+    s_wr_group = '0;
+    st_seq_next = 0;
     ld_tag   = '0;
     ld_group = '0;
     set_desc(0, 1, 0, 0, 0, 0, 1);

@@ -38,20 +38,24 @@ unit        instances                 job
 ==========  ========================  =============================================
 dvr_top     1                         ports, parameter checks, fan-out to lanes,
                                       response collection
-dvr_chain   1                         slot flags, age, read, write and load
-                                      checks, hazards, write byte enables,
-                                      commit, retire, errors
+dvr_chain   1                         slot flags, age, read and load checks,
+                                      oldest open tag, commit, retire, errors
 dvr_slots   1 in dvr_chain            issue checks, destination and operand
                                       registers of the eight slots
 dvr_body    5 in dvr_slots            one operand's EMUL, checks and body range
-dvr_map     in dvr_chain, dvr_slots   (register, group) to (word, bank, row)
-dvr_hazard  NW + 8 in dvr_chain       one word against every older slot: open
-                                      destination groups and readers ahead
+dvr_wrport  NW in dvr_chain           write port stage: three entries, their
+                                      checks, the offer to the bank queues,
+                                      refusals, acceptance pulses
+dvr_map     in dvr_chain, dvr_slots,  (register, group) to (word, bank, row)
+            dvr_wrport
+dvr_hazard  3 in each dvr_wrport,     one word against every older slot: open
+            9 in dvr_tbflag           destination groups and readers ahead
 dvr_ready   1 in dvr_chain            next-cycle RAW readiness of every read
                                       operand
 dvr_tbflag  1 in dvr_chain            WAW and WAR flags of the transfer buffer
                                       entries, from flops
-dvr_byteen  NW + 1 in dvr_chain       byte enables of one destination group
+dvr_byteen  1 in each dvr_wrport,     byte enables of one destination group
+            1 in dvr_chain
 dvr_spec    1 in dvr_chain            kill and fault checks, commit and kill
                                       commands to the lanes, reservations, save
                                       flags
@@ -86,8 +90,22 @@ Read path
 ``dvr_chain`` looks up each read request's slot and operand in the same
 cycle. Each operand keeps its next group's word address, bank and row in
 flops, and the group after it, so no address arithmetic sits in the
-arbitration path. The operand's RAW state is a flop as well, so the port path
-holds only the operand select, the protocol checks and the bank arbitration.
+arbitration path. The operand's RAW state is a flop, and so is a flag for an
+operand read to the end of its body. The request to the arbiter is then an
+operand select of flops, the bank, the RAW flag and the per-bank priority.
+
+Only ERR_NOTAG and ERR_OPERAND, which are flag lookups, refuse a read at once
+(``rd_drop``), and such a read is granted in its first cycle. The group,
+range and order compares run beside the arbitration. A read that names
+another group than its operand's next one, or an operand read to its end,
+is arbitrated as a read of the next group (``rd_late``). It waits for that
+group's RAW flag, or for nothing at the end of the body, and for its bank,
+and is refused once granted. Its pointer does not move. The top carries the
+refusal and its code down a pipeline of RD_LATENCY flops beside the lanes
+and, three cycles after the grant, sets ``m_rd_err`` with the code and zero
+data in place of the lanes' response. Such a read counts as a grant
+conflict or a hazard stall like any other, but ``m_perf_rd_grant`` leaves
+it out.
 
 ``dvr_ready`` computes that flop a cycle ahead for every operand, twice: for
 the current group, used when the operand is not granted, and for the group
@@ -125,18 +143,70 @@ so the read sees it.
 Write path
 ----------
 
-``dvr_chain`` checks each write port's request against the slots: protocol
-errors, WAW and WAR against older slots. It computes the byte enables from
-the element enables and the body range at the destination EEW, and the word's
-bank and row. ``dvr_wrbuf`` accepts, per bank, the lowest-rank request among
-the write ports that are clear of hazards and the transfer buffer's nominee
-for that bank, when the bank queue has room. Lane 0's accepts are the
-write-port readies.
+Each write port has a stage of three entries (``dvr_wrport``): two in a
+pool and one kept for the oldest instruction with an open destination group.
+``s_wr_ready`` is high when a pool entry is free, or when the kept entry is
+free and the offered tag equals ``m_wr_oldest_tag``, so the ready is a flop
+and one tag compare. A write of the oldest open tag goes to the kept entry
+when that is free, and any other write to the lower free pool entry. An entry
+freed in a cycle shows in the ready of the next, and two pool entries carry
+one write per cycle.
+
+At the handshake the stage maps the write to its word, bank and row, forms
+its byte enables from the element enables and the body range at the
+destination EEW, and keeps the errors that cannot change while it waits: a
+tag not in flight, no destination and a group outside the body. This is
+input-to-flop logic. From the next cycle every entry is checked from its
+flops: the slot still in flight, the group not closed, and WAW and WAR
+against older slots in a ``dvr_hazard`` of its own. No entry is checked while
+a rollback holds the writes, nor one whose tag the restore drain holds.
+
+The stage offers one clear entry per cycle, the oldest instruction's first
+and then the earliest arrival. Writes of one tag and group pass the same
+checks in every cycle, so this order alone keeps them in arrival order. The
+offer's fields are a one-hot select of entry flops. ``dvr_wrbuf`` accepts,
+per bank, the lowest-rank offer among the write ports and the transfer
+buffer's nominee for that bank, when the bank queue has room. The accept
+frees the entry, closes the group, sets the touched bit and feeds the RAW
+readiness of the next cycle, and ``m_wr_accept`` follows with the tag and
+group from flops in the next cycle. The queue's room is not among the
+stage's checks, since it is kept in ``dvr_wrbuf``, so a clear write whose
+queue is full is offered and loses its pick, and the port's other entries
+wait behind it until the queue drains.
+
+One refused entry leaves per cycle, the earliest to arrive, and its code and
+tag reach error source 4 + p in the next cycle, two cycles after the
+handshake at the earliest. A kill drops the entries of killed tags, and a
+write of a killed tag taken in the kill cycle, without a report. A write of a
+killed tag that its queue takes in the kill cycle is dropped there by the
+registered kill, and its acceptance pulse is left out. The scoreboard ORs the
+tags held in the stages into lane 0's ``tag_busy``, so no slot retires or is
+issued again while a write of it waits in a stage.
+
+``m_wr_oldest_tag`` is a flop loaded with the oldest slot that is open in the
+next cycle: a slot in flight and not killed with a body group open in
+``closed_reg``, or the slot being issued when its destination body is not
+empty. The groups closed by the accepts of the same cycle are left out, so
+that no accept reaches the flop, and the flop moves past an instruction one
+cycle after its last acceptance pulse. In that cycle it names a slot with no
+open group, and a write of that tag that enters the kept entry is refused.
+No slot older than the one it names is ever open. The oldest open
+instruction is never held by WAW, and by WAR only behind older readers,
+which always progress, so the kept entry always drains and younger writes
+held in the pool cannot lock out the write they wait on.
 
 The load port writes the transfer buffer (eight entries). A return takes the
 lowest free entry and stays there until its bank queue accepts it. Returns
 leave in any order their banks and hazards allow, so a return held by WAW or
 WAR does not hold back the others.
+
+A tag may take an entry while more entries are free than are kept for the
+open instructions older than it: two for the oldest of them and one for every
+other. A return's entry shows free in ``tb_free`` two cycles after its
+handshake at the earliest, so the two kept entries let the oldest open load
+return one group per cycle while younger returns fill the rest of the buffer.
+``m_ld_accept`` is a flop, set in the cycle after an entry of a tag that is
+not killed in that cycle leaves.
 
 - ``dvr_chain`` sends one hazard flag per entry (``tb_clear``) from a flop. It
   is computed from the previous cycle's state, which is safe because hazards
@@ -415,12 +485,16 @@ rd_valid              in    NR                 top's s_rd_valid
 rd_tag                in    NR x 3
 rd_opnd               in    NR x 2
 rd_group              in    NR x GRP_W
-rd_req                out   NR                 valid, no error, RAW clear
-rd_drop               out   NR                 valid with a protocol error
-rd_err_code           out   NR x 4             code for rd_drop
+rd_req                out   NR                 valid, tag and operand known,
+                                               next group clear of RAW or body
+                                               read to its end
+rd_drop               out   NR                 ERR_NOTAG or ERR_OPERAND
+rd_late               out   NR                 ERR_RANGE or ERR_ORDER, refused
+                                               once granted
+rd_err_code           out   NR x 4             code for rd_drop or rd_late
 rd_hazard             out   NR                 valid, no error, RAW not clear
-rd_bank               out   NR x BANK_W        bank of the requested group
-rd_row                out   NR x ROW_W         row of the requested group
+rd_bank               out   NR x BANK_W        bank of the operand's next group
+rd_row                out   NR x ROW_W         row of the operand's next group
 rd_age                out   NR x 3             age rank of the tag
 rd_grant              in    NR                 lane 0's grants (rd_req or
                                                rd_drop)
@@ -442,20 +516,23 @@ raw_ok                out   2                  word clear of RAW and tag not hel
 rel_valid             in    1                  release from dvr_xlane
 rel_tag               in    3
 rel_opnd              in    2
-wr_valid              in    NW                 top's s_wr_valid
-wr_tag                in    NW x 3
-wr_group              in    NW x GRP_W
-wr_elem_en            in    NW x DBYTES
-wr_last               in    NW
-wr_req                out   NW                 valid, no error, WAW and WAR
-                                               clear, no rollback
-wr_drop               out   NW                 valid with a protocol error
+s_wr_*                in    NW                 top's write ports, s_wr_ready out
+wr_req                out   NW                 a stage entry offered to the
+                                               bank queues
+wr_tag                out   NW x 3             its tag
+wr_group              out   NW x GRP_W         its group
 wr_bank               out   NW x BANK_W
 wr_row                out   NW x ROW_W
 wr_age                out   NW x 3
 wr_be                 out   NW x DBYTES        byte enables of the whole group
+wr_data               out   NW x DLEN
 wr_save               out   NW                 the write needs a save
 wr_accept             in    NW                 lane 0's accepts of wr_req
+m_wr_oldest_valid     out   1                  top's port, from a flop
+m_wr_oldest_tag       out   3                  top's port, from a flop
+m_wr_accept           out   NW                 top's port, from a flop
+m_wr_accept_tag       out   NW x 3
+m_wr_accept_group     out   NW x GRP_W
 ld_valid              in    1                  top's s_ld_valid
 ld_tag                in    3
 ld_group              in    GRP_W
@@ -478,6 +555,7 @@ tb_last               in    8
 tb_clear              out   8                  entry with WAW and WAR clear and
                                                tag not held, from flops
 tb_leave              in    8                  lane 0's entries leaving
+m_ld_accept           out   1                  top's port, from a flop
 tag_busy              in    8                  lane 0 holds a write of the tag
 head_tag              out   3                  oldest tag in flight
 cmt_valid             out   1                  applied commit, from a flop
@@ -507,11 +585,11 @@ perf_iss_undo_stall   out   1                  issue held only by the
                                                reservation bound
 ====================  ====  =================  ==================================
 
-``s_iss_ready``, ``rd_*``, ``wr_*`` and ``ld_push`` are low while ``rst_n`` is
-low. ``ld_push`` is ``ld_valid & ld_tag_ready[ld_tag]`` for a return with no
-error. The top drives ``s_wr_ready = wr_accept | wr_drop``,
-``s_ld_ready = ld_push | ld_drop``, ``m_rb_valid`` from ``rb_done`` and the
-rollback and drain events from lane 0's ``rb_busy`` and ``perf_drain``.
+``s_iss_ready``, ``s_wr_ready``, ``rd_*``, ``wr_req`` and ``ld_push`` are low
+while ``rst_n`` is low. ``ld_push`` is ``ld_valid & ld_tag_ready[ld_tag]`` for
+a return with no error. The top drives ``s_ld_ready = ld_push | ld_drop``,
+``m_rb_valid`` from ``rb_done`` and the rollback and drain events from lane
+0's ``rb_busy`` and ``perf_drain``.
 
 ``tb_clear[e]`` is set in the cycle after entry e held a return of a tag in
 flight, clear of WAW and WAR, and was not leaving, or was written by a push
@@ -533,9 +611,9 @@ The speculation logic sits in ``dvr_spec``. ``wr_req`` and ``tb_clear`` are
 forced low while a kill is recorded and while ``rb_busy`` or ``rb_done`` is
 high, so the hold covers the cycle of rollback done. Both hold signals are
 flops, which keeps the kill off the write-accept path. A kill of T frees T
-and every younger slot in the handshake cycle, and a write or load return of
-such a tag that is refused in that cycle is not reported. A write of such a
-tag that is accepted in that cycle enters its queue and is dropped by the
+and every younger slot in the handshake cycle, and a load return of such a
+tag that is refused in that cycle is not reported. A write or return of such
+a tag that is accepted in that cycle enters its queue and is dropped by the
 lanes in the next cycle, when ``kill_set`` arrives.
 
 A cross-lane operand is kept in the operand table like a read-port operand,
@@ -562,6 +640,48 @@ sub-log's room, less a reservation still on its way, so the request only
 selects one of seven flags. A mask or element-0 destination uses the EMUL 1
 entry and a reserved code the EMUL 8 entry. The exact counts come from one bank map per destination group and a
 count per sub-log.
+
+dvr_wrport
+~~~~~~~~~~
+
+``clk``, ``rst_n``, one write port of the top with the top's names without
+the port index, and:
+
+====================  ====  =================  ==================================
+port                  dir   width              meaning
+====================  ====  =================  ==================================
+valid                 in    8                  slots in flight
+older                 in    8 x 8              row t: slots older than tag t
+rank                  in    8 x 3              age rank of every tag
+vd_*                  in    8 x field          destination fields of the slots
+closed                in    8 x NGRP           closed groups of the slots
+op_war                in    32                 operands that hold younger writers
+op_base, op_ptr,      in    32 x field         their registers, pointers and
+op_hi                                          bounds
+oldest_valid          in    1                  the scoreboard's oldest open tag,
+oldest_tag            in    3                  from flops
+kill_free             in    8                  slots freed by this cycle's kill
+write_hold            in    1                  rollback holds the writes
+drain_hold            in    8                  tags held by the restore drain
+wr_req                out   1                  an entry is offered
+wr_tag, wr_group,     out   field              the offered write, a select of
+wr_last, wr_word,                              entry flops
+wr_bank, wr_row,
+wr_be, wr_data
+wr_age                out   3                  age rank of its tag
+wr_accept             in    1                  lane 0 took the offer
+wr_drop               out   1                  an entry is refused, of a tag not
+                                               killed in this cycle
+wr_drop_code          out   4
+wr_drop_tag           out   3
+busy                  out   8                  tags with a write in the stage
+accept_valid          out   1                  last cycle's accept, from flops
+accept_tag            out   3
+accept_group          out   GRP_W
+====================  ====  =================  ==================================
+
+``s_wr_ready`` depends on the request only through ``s_wr_tag``. Reset clears
+the entries and the acceptance pulse, and the entries' fields are not reset.
 
 dvr_rdarb
 ~~~~~~~~~

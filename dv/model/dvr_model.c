@@ -884,6 +884,49 @@ int dvr_core_write(dvr_core *model, int tag, int group,
   return DVR_ERR_NONE;
 }
 
+/* The code a write would get now, without taking it. A write waiting in a
+   port stage is refused only once the stage can see its error. */
+int dvr_core_write_code(const dvr_core *model, int tag, int group) {
+  const dvr_record *record = lookup(model, tag);
+  const dvr_destination *dest;
+
+  if (!record) {
+    return DVR_ERR_NOTAG;
+  }
+  dest = &record->dest;
+  if (record->refused || !dest->declared) {
+    return DVR_ERR_OPERAND;
+  }
+  if (group < dest->first || group > dest->last) {
+    return DVR_ERR_RANGE;
+  }
+  if (dest->closed[group]) {
+    return DVR_ERR_CLOSED;
+  }
+  return DVR_ERR_NONE;
+}
+
+/* A write that was in a port stage at a reset may or may not have reached
+   its bank, so the bytes it could write become unknown. */
+void dvr_core_write_lost(dvr_core *model, int tag, int group,
+                         const uint8_t elem_en[DVR_MAX_ENABLE_BYTES]) {
+  dvr_record *record = lookup(model, tag);
+  dvr_destination *dest;
+  int byte;
+
+  if (!record || dvr_core_write_code(model, tag, group) != DVR_ERR_NONE) {
+    return;
+  }
+  dest = &record->dest;
+  for (byte = 0; byte < model->dbytes; byte++) {
+    int position = group * model->dbytes + byte;
+    if (byte_written(model, record, group, byte, elem_en) &&
+        dest->state[position] == BYTE_NONE) {
+      dest->state[position] = BYTE_UNKNOWN;
+    }
+  }
+}
+
 /* COMMIT AND KILL */
 
 static dvr_record *oldest_uncommitted(const dvr_core *model) {
@@ -1073,6 +1116,19 @@ int dvr_core_xlane(dvr_core *model, int tag, int opnd, int index, int last,
     settle(model);
   }
   return DVR_ERR_NONE;
+}
+
+/* READ POINTER */
+
+int dvr_core_next_group(const dvr_core *model, int tag, int opnd) {
+  const dvr_record *record = lookup(model, tag);
+  const dvr_operand *operand;
+
+  if (!record || opnd < 0 || opnd > 3 || !record->operand[opnd].declared) {
+    return -1;
+  }
+  operand = &record->operand[opnd];
+  return operand->next > operand->last ? -1 : operand->next;
 }
 
 /* STATE */

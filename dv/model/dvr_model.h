@@ -107,6 +107,9 @@ int dvr_core_write(dvr_core *model, int tag, int group,
                    const uint8_t data[DVR_MAX_DBYTES],
                    const uint8_t elem_en[DVR_MAX_ENABLE_BYTES], int last,
                    int port);
+int dvr_core_write_code(const dvr_core *model, int tag, int group);
+void dvr_core_write_lost(dvr_core *model, int tag, int group,
+                         const uint8_t elem_en[DVR_MAX_ENABLE_BYTES]);
 int dvr_core_commit(dvr_core *model, int tag);
 int dvr_core_kill(dvr_core *model, int tag, int fault, int index);
 int dvr_core_xlane(dvr_core *model, int tag, int opnd, int index, int last,
@@ -122,6 +125,8 @@ void dvr_core_peek(const dvr_core *model, int reg_num, int group,
                    uint8_t data[DVR_MAX_DBYTES], uint8_t known[DVR_MAX_DBYTES]);
 int dvr_core_body(const dvr_core *model, int tag, int opnd, int *first,
                   int *last);
+/* Next group of a read-port operand, -1 when it is read to its end */
+int dvr_core_next_group(const dvr_core *model, int tag, int opnd);
 int dvr_core_in_flight(const dvr_core *model);
 int dvr_core_errors(const dvr_core *model);
 int dvr_core_slot_busy(const dvr_core *model, int tag);

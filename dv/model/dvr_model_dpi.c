@@ -163,6 +163,24 @@ int dvr_model_write(int tag, int group, const svBitVecVal *data,
                         port);
 }
 
+int dvr_model_write_code(int tag, int group) {
+  return model ? dvr_core_write_code(model, tag, group) : DVR_NOT_READY;
+}
+
+void dvr_model_write_lost(int tag, int group, const svBitVecVal *elem_en) {
+  uint8_t enable_bytes[DVR_MAX_ENABLE_BYTES];
+
+  if (!model) {
+    return;
+  }
+  unpack_bytes(elem_en, enable_bytes, DVR_MAX_ENABLE_BYTES);
+  dvr_core_write_lost(model, tag, group, enable_bytes);
+}
+
+int dvr_model_next_group(int tag, int opnd) {
+  return model ? dvr_core_next_group(model, tag, opnd) : DVR_NOT_READY;
+}
+
 /* COMMIT AND KILL */
 
 int dvr_model_commit(int tag) {

@@ -71,8 +71,8 @@ import "DPI-C" function int dvr_model_read(
 );
 
 // WRITE
-// Called at a write-port or load-port handshake (port -1 is the load port).
-// Returns the expected error code.
+// Called when a write-port write is accepted into a bank queue, and at a
+// load-port handshake (port -1). Returns the expected error code.
 import "DPI-C" function int dvr_model_write(
   input int tag,
   input int group,
@@ -80,6 +80,23 @@ import "DPI-C" function int dvr_model_write(
   input bit [MODEL_DBYTES-1:0] elem_en,
   input int last,
   input int port
+);
+// The code a write of the tag and group would get now. Nothing changes.
+import "DPI-C" function int dvr_model_write_code(
+  input int tag,
+  input int group
+);
+// A write left in a port stage at a reset: the bytes it enables become
+// unknown. Call it before the first reset cycle.
+import "DPI-C" function void dvr_model_write_lost(
+  input int tag,
+  input int group,
+  input bit [MODEL_DBYTES-1:0] elem_en
+);
+// Next group of a read-port operand, -1 when read to its end or not declared.
+import "DPI-C" function int dvr_model_next_group(
+  input int tag,
+  input int opnd
 );
 
 // COMMIT AND KILL

@@ -1429,6 +1429,65 @@ static void test_reset(void) {
   dvr_core_free(model);
 }
 
+/* PORT STAGE HELPERS */
+
+static void test_stage(void) {
+  dvr_core *model = make(&config_small);
+  dvr_issue_request request;
+  uint8_t data[DVR_MAX_DBYTES];
+  uint8_t flags[DVR_MAX_DBYTES];
+  uint8_t enables[DVR_MAX_ENABLE_BYTES];
+  int reader;
+  int writer;
+  int byte;
+
+  seed(model, 4, 1);
+  seed(model, 12, 0);
+  run_cycles(model, DVR_SETTLE_CYCLES, 1);
+
+  /* write codes change nothing */
+  request = plain(model, 0, 0, 32);
+  request.vstart = 16;
+  add_dest(&request, 12, 0);
+  writer = issue(model, &request);
+  CHECK_CODE(dvr_core_write_code(model, 7, 1), DVR_ERR_NOTAG);
+  CHECK_CODE(dvr_core_write_code(model, writer, 0), DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_write_code(model, writer, 1), 0);
+  CHECK_CODE(dvr_core_write_code(model, writer, 1), 0);
+  CHECK_CODE(write_fill(model, writer, 1, 0x40, 1, 0), 0);
+  CHECK_CODE(dvr_core_write_code(model, writer, 1), DVR_ERR_CLOSED);
+  CHECK_CODE(dvr_core_commit(model, writer), 0);
+  run_cycles(model, DVR_SETTLE_CYCLES, 1);
+
+  /* read pointer */
+  request = plain(model, 0, 1, 64);
+  request.vstart = 16;
+  add_source(&request, 1, 4, 0);
+  add_dest(&request, 12, 0);
+  reader = issue(model, &request);
+  CHECK(dvr_core_next_group(model, reader, 1) == 1, "next group at issue");
+  CHECK(dvr_core_next_group(model, reader, 0) == -1, "next group of vs1");
+  CHECK(dvr_core_next_group(model, 6, 1) == -1, "next group of a free tag");
+  CHECK_CODE(dvr_core_read(model, reader, 1, 1, data, flags), 0);
+  CHECK_CODE(dvr_core_read(model, reader, 1, 2, data, flags), 0);
+  CHECK(dvr_core_next_group(model, reader, 1) == 3, "next group after two");
+  CHECK_CODE(dvr_core_read(model, reader, 1, 3, data, flags), 0);
+  CHECK(dvr_core_next_group(model, reader, 1) == -1, "next group at the end");
+
+  /* a write lost in a port stage at reset */
+  memset(enables, 0, sizeof(enables));
+  enables[0] = 0x0f;
+  dvr_core_write_lost(model, reader, 1, enables);
+  dvr_core_write_lost(model, reader, 0, enables);
+  dvr_core_reset(model);
+  for (byte = 0; byte < 16; byte++) {
+    expect_peek(model, 12, 1, byte, 0x40 + byte, byte >= 4, __LINE__);
+    expect_peek(model, 12, 0, byte, seeded(model, 12, 0, byte), 1, __LINE__);
+  }
+  CHECK(dvr_core_errors(model) == 0, "unexpected ordering errors");
+  dvr_core_free(model);
+}
+
 /* CROSS-LANE WINDOWS */
 
 static void expect_window(dvr_core *model, int tag, int opnd, int index,
@@ -1685,6 +1744,7 @@ int main(void) {
   test_undo_refusal();
   test_undo_counts();
   test_reset();
+  test_stage();
   test_xlane();
   test_window();
 

@@ -46,6 +46,11 @@ package dvr_tb_pkg;
 
   // ERROR CODES
   localparam int ERR_UNDO = 8;
+  localparam int ERR_NOTAG = 9;
+  localparam int ERR_OPERAND = 10;
+  localparam int ERR_RANGE = 11;
+  localparam int ERR_ORDER = 12;
+  localparam int ERR_CLOSED = 13;
   localparam int ERR_KILL = 14;
   localparam int ERR_COMMIT = 15;
 
@@ -595,6 +600,9 @@ package dvr_tb_pkg;
     int avail;
     int intent = -1;
     int first_offer = -1;
+    int taken_at = -1;
+    int err_from = -1;  // first cycle the port stage can see its error
+    int err_age;
     wr_item_c next;
   endclass
 
@@ -621,9 +629,11 @@ package dvr_tb_pkg;
       q.push_back(e);
     endfunction
 
+    // Write errors come from the port stages at no fixed time, so the write
+    // ports match their own sources.
     function void check(bit [7:0] valid, int code[8], int tag[8]);
       int idx;
-      for (int s = 0; s < nsrc; s++) begin
+      for (int s = 0; s < SRC_WRITE; s++) begin
         idx = -1;
         foreach (q[i]) if (q[i].src == s && q[i].due == now) idx = i;
         if (idx >= 0) begin
@@ -697,16 +707,30 @@ package dvr_tb_pkg;
       else q.push_back(r);
     endfunction
 
+    // A read the test expects to be refused with ERR_RANGE or ERR_ORDER is
+    // arbitrated as a read of the operand's next group, so it waits on that
+    // group's RAW readiness, and on nothing once the operand is read to its
+    // end.
+    function int wait_group();
+      if (cur.raw && (cur.intent == ERR_RANGE || cur.intent == ERR_ORDER))
+        return dvr_model_next_group(cur.tag, cur.opnd);
+      return cur.group;
+    endfunction
+
     function void grant(bit ready);
       rd_exp_c e;
+      instr_c x;
       int eligible;
+      int group;
       if (!d_valid) return;
       st_req++;
       if (win) win_req++;
       cur.held++;
       eligible = 1;
-      if (!cur.raw && cur.ins != null && !cur.ins.killed)
-        eligible = read_eligible(core, cur.ins, cur.opnd, cur.group);
+      x = cur.raw ? core.find_live(cur.tag) : cur.ins;
+      group = wait_group();
+      if (x != null && !x.killed && group >= 0 && x.declared(cur.opnd))
+        eligible = read_eligible(core, x, cur.opnd, group);
       if (eligible == 0) cur.write_blocked = 1;
       if (eligible == 2) cur.load_blocked = 1;
       if (eligible == 1 && cur.write_blocked && cur.eligible_at < 0) cur.eligible_at = now;
@@ -721,15 +745,15 @@ package dvr_tb_pkg;
                  cur.tag,
                  cur.opnd,
                  cur.group,
-                 cur.ins.src_word(
+                 (x != null) ? x.src_word(
                      cur.opnd, cur.group
-                 ),
+                 ) : -1,
                  2 * cfg_nr,
                  cur.held,
                  cur.hazard_pulses,
                  cur.conflict_pulses
                  ));
-          if (cur.eligible_wait == 2 * cfg_nr + 1) dump_older(core, cur.ins);
+          if (cur.eligible_wait == 2 * cfg_nr + 1 && x != null) dump_older(core, x);
         end
         return;
       end
@@ -771,13 +795,23 @@ package dvr_tb_pkg;
                ));
       end
       if (e.err == 0) st_grant_ok++;
-      if (e.err != 0 && cur.held != 1)
+      if ((e.err == ERR_NOTAG || e.err == ERR_OPERAND) && cur.held != 1)
         fail($sformatf(
              "read port %0d: refused read of tag %0d (code %0d) granted after %0d cycles, not at once",
              id,
              cur.tag,
              e.err,
              cur.held
+             ));
+      if ((e.err == ERR_RANGE || e.err == ERR_ORDER) && eligible == 0)
+        fail($sformatf(
+             "read port %0d: read of tag %0d opnd %0d group %0d refused with code %0d and granted while the operand's next group %0d waits on RAW",
+             id,
+             cur.tag,
+             cur.opnd,
+             cur.group,
+             e.err,
+             group
              ));
       pend.push_back(e);
       cur = null;
@@ -888,14 +922,23 @@ package dvr_tb_pkg;
   endclass
 
   // WRITE PORT OR LOAD PORT
+  // A write-port write waits in the port stage from its handshake until an
+  // acceptance pulse or an error report names it, or a kill drops it.
+  localparam int STAGE_POOL = 2;
+  localparam int STAGE_ENTRIES = 3;
+  localparam int WR_ERR_BOUND = 4;  // cycles from the first check that can refuse a write to its report
+
   class port_c;
     int id;
     core_c core;
     bit is_load;
     wr_item_c pool[$];
+    wr_item_c stage[$];
     wr_item_c cur;
     int idle_pct = 10;
     int stray_pct = 5;
+    int young_first;  // offer the youngest result and replace a refused offer
+    bit refused_last;
     bit [7:0] tag_ready;
     bit d_valid;
     int d_tag;
@@ -906,6 +949,11 @@ package dvr_tb_pkg;
     err_chk_c ec;
     longint st_taken;
     longint st_refused;
+    longint st_accepts;
+    longint st_errors;
+    longint st_kept;  // writes taken with two stage entries already held
+    longint st_replaced;
+    int last_accept = -1;
 
     function void add(wr_item_c w);
       pool.push_back(w);
@@ -921,6 +969,7 @@ package dvr_tb_pkg;
              cur.tag,
              tag_ready_now[cur.tag]
              ));
+      refused_last = !ready;
       if (!ready) begin
         st_refused++;
         return;
@@ -931,46 +980,44 @@ package dvr_tb_pkg;
         pool.delete(i);
         break;
       end
-      if (cur.ins != null && cur.ins.killed) begin
+      if ((cur.ins != null && cur.ins.killed) || (cur.raw && core.killed_now(cur.tag))) begin
         cur = null;
         return;
       end
-      if (!cur.raw && cur.ins != null && !is_load) waw_war_check(core, cur.ins, cur.group);
+      if (!is_load) begin
+        if (stage.size() >= STAGE_POOL) st_kept++;
+        cur.taken_at = now;
+        stage.push_back(cur);
+        if (cur.next != null) begin
+          cur.next.avail = now + rnd_range(1, (cur.ins != null) ? cur.ins.split_gap : 1);
+          pool.push_back(cur.next);
+        end
+        cur = null;
+        return;
+      end
       if (!cur.raw && cur.ins != null && cur.last) cur.ins.closed[cur.group] = now;
-      err = dvr_model_write(cur.tag, cur.group, cur.data, cur.en, cur.last, is_load ? -1 : id);
+      err = dvr_model_write(cur.tag, cur.group, cur.data, cur.en, cur.last, -1);
       if (err == 0 && cur.ins != null) cur.ins.saved[cur.group] = 1;
       if (cur.intent >= 0 && err != cur.intent)
         fail($sformatf(
-             "model gives code %0d where the test expects %0d for a %s of tag %0d group %0d",
+             "model gives code %0d where the test expects %0d for a load return of tag %0d group %0d",
              err,
              cur.intent,
-             is_load ? "load return" : "write",
              cur.tag,
              cur.group
              ));
       if (!cur.raw && err != 0)
         fail($sformatf(
-             "model refuses a testbench %s with code %0d: tag %0d group %0d last %0d",
-             is_load ? "load return" : "write",
+             "model refuses a testbench load return with code %0d: tag %0d group %0d last %0d",
              err,
              cur.tag,
              cur.group,
              cur.last
              ));
-      ec.expect_err(is_load ? SRC_LOAD : SRC_WRITE + id, err, cur.tag);
-      if (!is_load && err == 0 && core.rollback_window())
-        fail($sformatf(
-             "write port %0d: write of tag %0d group %0d accepted after the kill at cycle %0d and before rollback done",
-             id,
-             cur.tag,
-             cur.group,
-             core.kill_cycle
-             ));
+      ec.expect_err(SRC_LOAD, err, cur.tag);
       if (err != 0 && cur.first_offer != now)
         fail($sformatf(
-             "%s port %0d: refused request of tag %0d (code %0d) offered from cycle %0d taken at %0d",
-             is_load ? "load" : "write",
-             id,
+             "load port: refused request of tag %0d (code %0d) offered from cycle %0d taken at %0d",
              cur.tag,
              err,
              cur.first_offer,
@@ -984,11 +1031,217 @@ package dvr_tb_pkg;
       cur = null;
     endfunction
 
-    // A shared write port offers the oldest instruction's first result, so
-    // a younger write never holds the port against an older one. The load
-    // port returns groups in random order among the tags it may take.
+    // PORT STAGE
+    // no earlier write of the same (tag, group) ahead of it
+    function bit stage_head(int index);
+      for (int i = 0; i < index; i++)
+      if (stage[i].tag == stage[index].tag && stage[i].group == stage[index].group) return 0;
+      return 1;
+    endfunction
+
+    function int stage_code(int index);
+      if (!stage_head(index)) return 0;
+      return dvr_model_write_code(stage[index].tag, stage[index].group);
+    endfunction
+
+    // The write an acceptance pulse names: the first of its (tag, group).
+    function wr_item_c take_accepted(int tag, int group);
+      wr_item_c w;
+      foreach (stage[i])
+      if (stage[i].tag == tag && stage[i].group == group) begin
+        w = stage[i];
+        stage.delete(i);
+        st_accepts++;
+        last_accept = now;
+        return w;
+      end
+      fail($sformatf(
+           "write port %0d: m_wr_accept with tag %0d group %0d, which no write in the port stage has",
+           id,
+           tag,
+           group
+           ));
+      return null;
+    endfunction
+
+    // An accepted write goes to the model, which orders it against every
+    // other access.
+    function void commit_accepted(wr_item_c w);
+      int err;
+      err = dvr_model_write(w.tag, w.group, w.data, w.en, w.last, id);
+      if (err == 0 && w.ins != null) w.ins.saved[w.group] = 1;
+      if (err != 0)
+        fail($sformatf(
+             "write port %0d: write of tag %0d group %0d taken at cycle %0d accepted, the model refuses it with code %0d",
+             id,
+             w.tag,
+             w.group,
+             w.taken_at,
+             err
+             ));
+      else if (w.intent > 0)
+        fail($sformatf(
+             "write port %0d: write of tag %0d group %0d accepted where the test expects code %0d",
+             id,
+             w.tag,
+             w.group,
+             w.intent
+             ));
+      if (core.in_rollback(now - 1))
+        fail($sformatf(
+             "write port %0d: write of tag %0d group %0d accepted in cycle %0d, after the kill at cycle %0d and before rollback done",
+             id,
+             w.tag,
+             w.group,
+             now - 1,
+             core.kill_cycle
+             ));
+      if (!w.raw && w.ins != null && !w.ins.killed) begin
+        if (w.last) w.ins.closed[w.group] = now - 1;
+        w.ins.write_done();
+      end
+    endfunction
+
+    // An error report names the first write of its tag that the stage can
+    // refuse now.
+    function void error_report(int code, int tag);
+      int exp;
+      wr_item_c w;
+      foreach (stage[i]) begin
+        if (stage[i].tag != tag) continue;
+        exp = stage_code(i);
+        if (exp == 0) continue;
+        w = stage[i];
+        stage.delete(i);
+        st_errors++;
+        if (code != exp)
+          fail($sformatf(
+               "write port %0d: error code %0d for the write of tag %0d group %0d taken at cycle %0d, the model gives %0d",
+               id,
+               code,
+               tag,
+               w.group,
+               w.taken_at,
+               exp
+               ));
+        if (w.intent >= 0 && exp != w.intent)
+          fail($sformatf(
+               "model gives code %0d where the test expects %0d for a write of tag %0d group %0d",
+               exp,
+               w.intent,
+               w.tag,
+               w.group
+               ));
+        if (!w.raw)
+          fail($sformatf(
+               "model refuses a testbench write with code %0d: tag %0d group %0d last %0d",
+               exp,
+               w.tag,
+               w.group,
+               w.last
+               ));
+        if (now < w.taken_at + 2)
+          fail($sformatf(
+               "write port %0d: error %0d for the write of tag %0d reported %0d cycles after its handshake",
+               id,
+               code,
+               tag,
+               now - w.taken_at
+               ));
+        return;
+      end
+      fail($sformatf(
+           "write port %0d: error code %0d for tag %0d, and no write of that tag in the port stage is refused",
+           id,
+           code,
+           tag
+           ));
+    endfunction
+
+    // A kill drops the writes of killed tags in the stage without a report.
+    function void stage_drop_killed();
+      for (int i = stage.size() - 1; i >= 0; i--)
+      if ((stage[i].ins != null && stage[i].ins.killed) ||
+          (stage[i].raw && core.killed_now(stage[i].tag)))
+        stage.delete(i);
+    endfunction
+
+    // Runs at the end of every cycle. Rollback and drain cycles do not count
+    // towards the bound, since the stages wait through them.
+    function void stage_tick(bit paused);
+      for (int i = 0; i < stage.size(); i++) begin
+        if (stage[i].err_from < 0) begin
+          if (stage_code(i) == 0) continue;
+          stage[i].err_from = (stage[i].taken_at + 1 > now) ? stage[i].taken_at + 1 : now;
+        end
+        if (now < stage[i].err_from || paused) continue;
+        stage[i].err_age++;
+        if (stage[i].err_age == WR_ERR_BOUND + 1)
+          fail($sformatf(
+               "write port %0d: no error report for the write of tag %0d group %0d (code %0d) taken at cycle %0d, refusable from cycle %0d",
+               id,
+               stage[i].tag,
+               stage[i].group,
+               stage_code(i),
+               stage[i].taken_at,
+               stage[i].err_from
+               ));
+      end
+    endfunction
+
+    function bit stage_has_tag(int tag);
+      foreach (stage[i]) if (stage[i].tag == tag) return 1;
+      return 0;
+    endfunction
+
+    function bit stage_refusable();
+      foreach (stage[i]) if (stage_code(i) != 0) return 1;
+      return 0;
+    endfunction
+
+    // s_wr_ready against the entries the testbench knows to be held. Held
+    // lies between held_min and held_max because a refused write may free
+    // its entry in the cycle of its check or of its report. The kept entry
+    // only ever holds a write of the tag that m_wr_oldest_tag shows.
+    function void ready_check(bit ready, int held_min, int held_max, bit oldest_valid,
+                              int oldest_tag, bit oldest_stable);
+      bit oldest;
+      bit must_low;
+      if (!d_valid) return;
+      oldest = oldest_valid && d_tag == oldest_tag;
+      if ((held_max < STAGE_POOL || (held_max < STAGE_ENTRIES && oldest)) && !ready)
+        fail($sformatf(
+             "write port %0d: s_wr_ready low for tag %0d with at most %0d stage entries held, oldest open tag %0d valid %0d",
+             id,
+             d_tag,
+             held_max,
+             oldest_tag,
+             oldest_valid
+             ));
+      must_low = held_min >= STAGE_ENTRIES;
+      if (held_min >= STAGE_POOL && !oldest && oldest_stable && !stage_refusable() &&
+          (!oldest_valid || !stage_has_tag(oldest_tag)))
+        must_low = 1;
+      if (ready && must_low)
+        fail($sformatf(
+             "write port %0d: s_wr_ready high for tag %0d with %0d stage entries held, oldest open tag %0d valid %0d",
+             id,
+             d_tag,
+             held_min,
+             oldest_tag,
+             oldest_valid
+             ));
+    endfunction
+
+    // A shared write port offers a result of the tag that m_wr_oldest_tag
+    // names when it holds one, and otherwise the oldest instruction's first
+    // result, so a younger write never holds the port against an older one.
+    // With young_first it offers the youngest result and replaces a refused
+    // offer with one of the named tag. The load port returns groups in
+    // random order among the tags it may take.
     function void drive(bit [7:0] tag_ready_now);
       int best;
+      int named;
       int ready_list[$];
       int any_list  [$];
       tag_ready = tag_ready_now;
@@ -1002,9 +1255,18 @@ package dvr_tb_pkg;
       end
       if (best < 0 && chance(idle_pct)) return;
       if (best < 0 && !is_load) begin
+        named = -1;
         foreach (pool[i])
-        if (!pool[i].raw && pool[i].avail <= now && (best < 0 || pool[i].ins.seq < pool[best].ins.seq))
-          best = i;
+        if (!pool[i].raw && pool[i].avail <= now) begin
+          if (core.oldest_valid && pool[i].tag == core.oldest_tag && named < 0) named = i;
+          if (best < 0 || (young_first ? pool[i].ins.seq > pool[best].ins.seq :
+                                         pool[i].ins.seq < pool[best].ins.seq))
+            best = i;
+        end
+        if (named >= 0 && (!young_first || refused_last)) begin
+          if (young_first && named != best) st_replaced++;
+          best = named;
+        end
       end else if (best < 0) begin
         foreach (pool[i])
         if (pool[i].avail <= now && (pool[i].raw || !pool[i].ins.faulting)) begin
@@ -1032,14 +1294,18 @@ package dvr_tb_pkg;
       if (pool[i].ins != null && pool[i].ins.killed) pool.delete(i);
     endfunction
 
+    // Writes left in the stage at a reset may or may not reach their banks.
     function void flush();
+      foreach (stage[i]) dvr_model_write_lost(stage[i].tag, stage[i].group, stage[i].en);
       pool.delete();
+      stage.delete();
       cur = null;
       d_valid = 0;
+      refused_last = 0;
     endfunction
 
     function bit idle();
-      return pool.size() == 0;
+      return pool.size() == 0 && stage.size() == 0;
     endfunction
   endclass
 
@@ -1183,7 +1449,11 @@ package dvr_tb_pkg;
     instr_c inflight[$];
     instr_c issued[$];
     instr_c buffered[$];  // retired loads whose returns may still wait in the transfer buffer
+    instr_c faulted[$];  // fault targets until their tag is issued again
     err_chk_c ec;
+    bit oldest_valid;  // m_wr_oldest_valid and m_wr_oldest_tag of the last cycle
+    int oldest_tag;
+    bit [7:0] kill_mask;  // tags the last kill removed
     int seq_next;
     int hold_commit;
     int cmt_min = 1;
@@ -1272,6 +1542,7 @@ package dvr_tb_pkg;
     bit tag_load[8];
     int tag_seq[8];
     int tag_quiet[8];
+    instr_c retired_ins[8];
 
     function bit all_committed();
       foreach (inflight[i]) if (!inflight[i].committed) return 0;
@@ -1281,6 +1552,23 @@ package dvr_tb_pkg;
     function instr_c oldest_uncommitted();
       foreach (inflight[i]) if (!inflight[i].committed) return inflight[i];
       return null;
+    endfunction
+
+    function instr_c find_live(int tag);
+      foreach (inflight[i]) if (inflight[i].tag == tag && !inflight[i].killed) return inflight[i];
+      return null;
+    endfunction
+
+    // a tag removed by the kill taken in this cycle
+    function bit killed_now(int tag);
+      return kill_cycle == now && kill_mask[tag];
+    endfunction
+
+    // from the cycle after the kill handshake to rollback done, both in,
+    // for any cycle up to the present one
+    function bit in_rollback(int cycle);
+      if (kill_cycle < 0 || cycle <= kill_cycle) return 0;
+      return kill_wait_rb || cycle <= rb_cycle;
     endfunction
 
     function void issue_handshake(bit ready);
@@ -1338,6 +1626,8 @@ package dvr_tb_pkg;
       ec.expect_err(SRC_ISSUE, err, exp_tag);
       for (int i = buffered.size() - 1; i >= 0; i--)
       if (buffered[i].tag == ins.tag) buffered.delete(i);
+      for (int i = faulted.size() - 1; i >= 0; i--)
+      if (faulted[i].tag == ins.tag) faulted.delete(i);
       inflight.push_back(ins);
       iss_count++;
       last_progress = now;
@@ -1393,6 +1683,7 @@ package dvr_tb_pkg;
     endfunction
 
     function void note_retired(instr_c ins, bit load);
+      retired_ins[ins.tag] = ins;
       tag_retired_at[ins.tag] = now;
       tag_load[ins.tag] = load;
       tag_seq[ins.tag] = ins.seq;
@@ -1680,12 +1971,15 @@ package dvr_tb_pkg;
       if (kill_live > live_max) live_max = kill_live;
       rb_open   = 1;
       drain_cur = 0;
+      kill_mask = '0;
       for (int i = inflight.size() - 1; i >= 0; i--)
       if (inflight[i].seq >= target.seq) begin
+        kill_mask[inflight[i].tag] = 1;
         inflight[i].killed = 1;
         inflight.delete(i);
       end
       if (kill_fault) begin
+        faulted.push_back(target);
         fault_count++;
         note_retired(target, 1);
         if (target.kind == K_LOAD) buffered.push_back(target);
@@ -1839,6 +2133,7 @@ package dvr_tb_pkg;
       inflight.delete();
       issued.delete();
       buffered.delete();
+      faulted.delete();
       raw_cmt.delete();
       kill_cur = null;
       kill_raw = 0;
@@ -1912,6 +2207,16 @@ package dvr_tb_pkg;
     bit in_undo_stall;
     bit in_perf_rollback;
     bit in_perf_drain;
+    bit [7:0] in_wr_accept;
+    int in_wr_accept_tag[8];
+    int in_wr_accept_group[8];
+    bit in_ld_accept;
+    bit in_oldest_valid;
+    int in_oldest_tag;
+    int oldest_changed = -1000;  // last cycle m_wr_oldest_valid or m_wr_oldest_tag changed
+    int reset_at = -1000;  // last reset cycle
+    longint st_oldest_checked;
+    longint st_ld_accepts;
     int kill_limit = 500;
     longint st_undo;
     longint st_iss_held;
@@ -2069,6 +2374,7 @@ package dvr_tb_pkg;
         rst_cycles++;
         check_reset();
         first_after_reset = 1;
+        reset_at = now;
       end else begin
         cycles++;
         rst_cycles = 0;
@@ -2080,6 +2386,12 @@ package dvr_tb_pkg;
         core.kill_ready_check(in_kill_ready, in_perf_rollback, in_perf_drain);
         core.rollback_seen(in_rb_valid, in_rb_tag, in_rb_fault, in_rb_vstart);
         core.rollback_track(in_kill_ready, in_perf_drain, in_iss_ready);
+        if (in_oldest_valid != core.oldest_valid || in_oldest_tag != core.oldest_tag)
+          oldest_changed = now;
+        core.oldest_valid = in_oldest_valid;
+        core.oldest_tag = in_oldest_tag;
+        oldest_check();
+        stage_events();
 
         // A fault counts a commit of the next older tag in its cycle. Any
         // other commit goes after the reads and writes of its cycle.
@@ -2087,6 +2399,7 @@ package dvr_tb_pkg;
             core.d_kill_tag != core.d_cmt_tag;
         if (cmt_first) core.commit_handshake();
         core.kill_handshake(in_kill_ready);
+        foreach (wp[p]) wp[p].stage_drop_killed();
         core.draining = in_perf_drain;
         core.quiet_tick(core.kill_wait_rb || core.rb_open || in_perf_drain || in_perf_rollback);
         st_undo += in_undo_stall;
@@ -2116,6 +2429,8 @@ package dvr_tb_pkg;
         while (core.issued.size() != 0) dispatch(core.issued.pop_front());
         core.retire();
         core.trap_check();
+        foreach (wp[p])
+        wp[p].stage_tick(core.kill_wait_rb || in_perf_rollback || in_perf_drain || in_rb_valid);
         dvr_model_cycle(in_kill_ready);
         if (!core.idle() && now - core.last_progress > wd_limit && !wd_fired) begin
           wd_fired = 1;
@@ -2167,6 +2482,106 @@ package dvr_tb_pkg;
       foreach (rp[p]) rp[p].drive();
       foreach (wp[p]) wp[p].drive(in_ld_tag_ready);
       ld.drive(in_ld_tag_ready);
+    endfunction
+
+    // WRITE PORT STAGES
+    // Acceptance pulses and error reports name writes that entered a bank
+    // queue or were checked in the cycle before, so they go to the model
+    // ahead of this cycle's reads, kill and commit. Every pulse is checked
+    // against WAW and WAR before any of them closes a group.
+    function void stage_events();
+      wr_item_c taken[8];
+      int held[8];
+      int refused[8];
+      for (int p = 0; p < cfg_nw; p++) begin
+        taken[p] = null;
+        if (in_wr_accept[p]) taken[p] = wp[p].take_accepted(in_wr_accept_tag[p], in_wr_accept_group[p]);
+      end
+      for (int p = 0; p < cfg_nw; p++)
+      if (taken[p] != null && !taken[p].raw && taken[p].ins != null && !taken[p].ins.killed)
+        waw_war_check(core, taken[p].ins, taken[p].group);
+      for (int p = 0; p < cfg_nw; p++) if (taken[p] != null) wp[p].commit_accepted(taken[p]);
+      for (int p = 0; p < cfg_nw; p++) begin
+        held[p] = wp[p].stage.size();
+        refused[p] = in_err_valid[SRC_WRITE+p];
+        if (in_err_valid[SRC_WRITE+p])
+          wp[p].error_report(in_err_code[SRC_WRITE+p], in_err_tag[SRC_WRITE+p]);
+      end
+      for (int p = 0; p < cfg_nw; p++)
+      wp[p].ready_check(in_wr_ready[p], held[p] - refused[p], held[p], in_oldest_valid,
+                        in_oldest_tag, now - oldest_changed > 2);
+      if (in_ld_accept) begin
+        st_ld_accepts++;
+        if (core.in_rollback(now - 1))
+          fail($sformatf(
+               "m_ld_accept: a load return left the transfer buffer in cycle %0d, after the kill at cycle %0d and before rollback done",
+               now - 1,
+               core.kill_cycle
+               ));
+      end
+    endfunction
+
+    // m_wr_oldest_tag against the testbench's view of open instructions.
+    // The outputs come from flops, so an instruction counts as surely open
+    // only once it has been open for the last four cycles, and one closed
+    // within the last five may still be shown. A load group may wait in the
+    // transfer buffer after its closing return, so an issued load is always
+    // possibly open. Kills and resets pause the check.
+    function bit surely_open(instr_c x);
+      if (x.exp_err != 0 || x.vd_en == 0 || x.dhi < x.dlo || x.issue_cycle > now - 4) return 0;
+      for (int g = x.dlo; g <= x.dhi; g++)
+      if (!x.closed.exists(g) || x.closed[g] >= now - 1) return 1;
+      return 0;
+    endfunction
+
+    function bit possibly_open(instr_c x);
+      if (x.exp_err != 0 || x.vd_en == 0 || x.dhi < x.dlo || x.issue_cycle > now - 1) return 0;
+      if (x.kind == K_LOAD) return 1;
+      for (int g = x.dlo; g <= x.dhi; g++)
+      if (!x.closed.exists(g) || x.closed[g] >= now - 5) return 1;
+      return 0;
+    endfunction
+
+    function instr_c named_by_oldest(int tag);
+      foreach (core.inflight[i]) if (core.inflight[i].tag == tag) return core.inflight[i];
+      foreach (core.buffered[i]) if (core.buffered[i].tag == tag) return core.buffered[i];
+      foreach (core.faulted[i]) if (core.faulted[i].tag == tag) return core.faulted[i];
+      if (now - core.tag_retired_at[tag] <= 5) return core.retired_ins[tag];
+      return null;
+    endfunction
+
+    function void oldest_check();
+      instr_c first;
+      instr_c named;
+      bit faulted;
+      if (core.kill_wait_rb || core.rb_open || now - core.kill_cycle < 6 || now - reset_at < 6)
+        return;
+      first = null;
+      foreach (core.inflight[i])
+      if (first == null && surely_open(core.inflight[i])) first = core.inflight[i];
+      named = in_oldest_valid ? named_by_oldest(in_oldest_tag) : null;
+      faulted = 0;
+      foreach (core.faulted[i]) if (core.faulted[i] == named) faulted = 1;
+      st_oldest_checked++;
+      if (first != null && !in_oldest_valid)
+        fail($sformatf(
+             "m_wr_oldest_valid low while tag %0d, issued at cycle %0d, has an open destination group",
+             first.tag,
+             first.issue_cycle
+             ));
+      if (!in_oldest_valid || faulted) return;
+      if (named == null || !possibly_open(named))
+        fail($sformatf(
+             "m_wr_oldest_tag %0d names no instruction with an open destination group%s",
+             in_oldest_tag,
+             (first != null) ? $sformatf(", the oldest is tag %0d", first.tag) : ""
+             ));
+      else if (first != null && named.seq > first.seq)
+        fail($sformatf(
+             "m_wr_oldest_tag %0d, while the older tag %0d has an open destination group",
+             in_oldest_tag,
+             first.tag
+             ));
     endfunction
 
     // A speculative issue with a destination, offered while every sub-log

@@ -86,6 +86,12 @@ module tb #(
   logic [DBYTES-1:0] s_ld_elem_en = '0;
   logic s_ld_last = 1'b0;
   logic [7:0] m_ld_tag_ready;
+  logic m_wr_oldest_valid;
+  logic [2:0] m_wr_oldest_tag;
+  logic [NW-1:0] m_wr_accept;
+  logic [NW*3-1:0] m_wr_accept_tag;
+  logic [NW*GRP_W-1:0] m_wr_accept_group;
+  logic m_ld_accept;
 
   // CROSS-LANE PORT
   logic s_xl_valid = 1'b0;
@@ -176,6 +182,12 @@ module tb #(
       .s_ld_elem_en(s_ld_elem_en),
       .s_ld_last(s_ld_last),
       .m_ld_tag_ready(m_ld_tag_ready),
+      .m_wr_oldest_valid(m_wr_oldest_valid),
+      .m_wr_oldest_tag(m_wr_oldest_tag),
+      .m_wr_accept(m_wr_accept),
+      .m_wr_accept_tag(m_wr_accept_tag),
+      .m_wr_accept_group(m_wr_accept_group),
+      .m_ld_accept(m_ld_accept),
       .s_xl_valid(s_xl_valid),
       .s_xl_ready(s_xl_ready),
       .s_xl_tag(s_xl_tag),
@@ -241,7 +253,16 @@ module tb #(
         env.in_perf_haz[p] = m_perf_rd_hazard[p];
       end
       env.in_wr_ready = '0;
-      for (int p = 0; p < NW; p++) env.in_wr_ready[p] = s_wr_ready[p];
+      env.in_wr_accept = '0;
+      for (int p = 0; p < NW; p++) begin
+        env.in_wr_ready[p] = s_wr_ready[p];
+        env.in_wr_accept[p] = m_wr_accept[p];
+        env.in_wr_accept_tag[p] = int'(m_wr_accept_tag[p*3+:3]);
+        env.in_wr_accept_group[p] = int'(m_wr_accept_group[p*GRP_W+:GRP_W]);
+      end
+      env.in_oldest_valid = m_wr_oldest_valid;
+      env.in_oldest_tag = int'(m_wr_oldest_tag);
+      env.in_ld_accept = m_ld_accept;
       env.in_ld_ready = s_ld_ready;
       env.in_ld_tag_ready = m_ld_tag_ready;
       env.in_err_valid = '0;

@@ -1068,6 +1068,7 @@ package dvr_tb_pkg;
     // other access.
     function void commit_accepted(wr_item_c w);
       int err;
+      instr_c owner;
       err = dvr_model_write(w.tag, w.group, w.data, w.en, w.last, id);
       if (err == 0 && w.ins != null) w.ins.saved[w.group] = 1;
       if (err != 0)
@@ -1099,6 +1100,9 @@ package dvr_tb_pkg;
       if (!w.raw && w.ins != null && !w.ins.killed) begin
         if (w.last) w.ins.closed[w.group] = now - 1;
         w.ins.write_done();
+      end else if (w.raw && err == 0 && w.last) begin
+        owner = core.find_live(w.tag);
+        if (owner != null) owner.closed[w.group] = now - 1;
       end
     endfunction
 
@@ -1605,6 +1609,7 @@ package dvr_tb_pkg;
       );
       ins.tag = exp_tag;
       ins.exp_err = err;
+      ins.bodies();
       ins.seq = seq_next++;
       ins.issue_cycle = now;
       ins.commit_at = now +

@@ -686,32 +686,39 @@ module tb #(
            ));
   endtask
 
+  // Entries kept for the open instructions older than a load: two for the
+  // oldest open instruction and one for every other.
+  function automatic int kept_entries(int older_open);
+    return (older_open > 0) ? older_open + 1 : 0;
+  endfunction
+
   // Bit x.tag of m_ld_tag_ready against the range of free entries and of
-  // older open instructions that the testbench can tell. Returns 1 where the
-  // bit must be high, 2 where it must be low and 0 where either is legal.
+  // entries kept for older open instructions that the testbench can tell.
+  // Returns 1 where the bit must be high, 2 where it must be low and 0 where
+  // either is legal.
   function automatic int tag_ready_bound(int round, instr_c x, string name, int free_min,
-                                         int free_max, int open_min, int open_max);
-    if (free_min > open_max) begin
+                                         int free_max, int kept_min, int kept_max);
+    if (free_min > kept_max) begin
       if (!m_ld_tag_ready[x.tag])
         fail($sformatf(
-             "buffer_drain round %0d: m_ld_tag_ready[%0d] of the %s load low with at least %0d free entries and at most %0d older open instructions",
+             "buffer_drain round %0d: m_ld_tag_ready[%0d] of the %s load low with at least %0d free entries and at most %0d kept for older open instructions",
              round,
              x.tag,
              name,
              free_min,
-             open_max
+             kept_max
              ));
       return 1;
     end
-    if (free_max <= open_min) begin
+    if (free_max <= kept_min) begin
       if (m_ld_tag_ready[x.tag])
         fail($sformatf(
-             "buffer_drain round %0d: m_ld_tag_ready[%0d] of the %s load high with at most %0d free entries and at least %0d older open instructions",
+             "buffer_drain round %0d: m_ld_tag_ready[%0d] of the %s load high with at most %0d free entries and at least %0d kept for older open instructions",
              round,
              x.tag,
              name,
              free_max,
-             open_min
+             kept_min
              ));
       return 2;
     end
@@ -724,6 +731,12 @@ module tb #(
   // when the returns of a have left the buffer. With a pace, the groups of a
   // come in order that many cycles apart, so those grants bound the free
   // entries tightly. Pace 0 makes them all ready at once.
+  //
+  // Where a is the oldest open instruction, it keeps two entries, and its
+  // returns leave the cycle after their handshake because nothing older
+  // touches v8. Its tag must then be taken in every cycle from its first
+  // return until its last, so a offered every cycle drains at one return
+  // per cycle.
   task automatic drain_round(int round, bit r_dest, bit r_first, int split, int pace);
     instr_c a;
     instr_c b;
@@ -749,10 +762,15 @@ module tb #(
     int b_limit;
     int b_low;
     int first_offer;
+    int first_accept;
     int last_accept;
     int occ_min;
     int occ_max;
     int group;
+    bit a_oldest;
+    int a_waiting;
+    int a_dropped;
+    int a_rate_cycles;
     vlmax = vlmax_of(2, 3);
     ngrp = 8 * WPR;
     rport = env.sq_fma.rp[0].id;
@@ -796,10 +814,14 @@ module tb #(
     a_high_drain = 0;
     b_in = 0;
     b_fill = -1;
-    b_limit = 8 - 1 - r_dest;
+    b_limit = 8 - kept_entries(1 + r_dest);
     b_low = 0;
     first_offer = -1;
+    first_accept = -1;
     last_accept = -1;
+    a_oldest = !(r_first && r_dest);
+    a_dropped = 0;
+    a_rate_cycles = 0;
     t0 = now;
     while (!(a.finished && c.finished)) begin
       tick(1);
@@ -831,7 +853,13 @@ module tb #(
       // tag readies against the rule
       if (a.tag >= 0 && a.issue_cycle <= now && !a.finished)
         if (tag_ready_bound(
-                round, a, "older", 8 - occ_max, 8 - occ_min, r_first && r_dest, r_first && r_dest
+                round,
+                a,
+                "older",
+                8 - occ_max,
+                8 - occ_min,
+                kept_entries(r_first && r_dest),
+                kept_entries(r_first && r_dest)
             ) == 1) begin
           a_high++;
           if (first_offer >= 0) a_high_drain++;
@@ -843,10 +871,29 @@ module tb #(
                 "younger",
                 8 - occ_max,
                 8 - occ_min,
-                a_open_min + r_dest,
-                a_open_max + r_dest
+                kept_entries(a_open_min + r_dest),
+                kept_entries(a_open_max + r_dest)
             ) == 2)
           b_low++;
+
+      // one return per cycle for the oldest open load
+      a_waiting = 0;
+      foreach (env.ld.pool[i]) if (env.ld.pool[i].ins == a && env.ld.pool[i].avail <= now) a_waiting++;
+      if (a_oldest && first_accept >= 0 && first_accept < now && !a.finished) begin
+        a_rate_cycles++;
+        if (!m_ld_tag_ready[a.tag]) begin
+          a_dropped++;
+          if (a_dropped <= 3)
+            fail($sformatf(
+                 "buffer_drain round %0d: m_ld_tag_ready[%0d] of the oldest open load low %0d cycles after its first return, with %0d of its returns taken and %0d waiting",
+                 round,
+                 a.tag,
+                 now - first_accept,
+                 a_total,
+                 a_waiting
+                 ));
+        end
+      end
 
       // returns offered and taken in this cycle
       if (first_offer >= 0 && !a.finished && !m_ld_tag_ready[a.tag]) a_low++;
@@ -863,6 +910,7 @@ module tb #(
         a_in[group]++;
         a_total++;
         a_at.push_back(now);
+        if (first_accept < 0) first_accept = now;
         last_accept = now;
       end
     end
@@ -873,6 +921,22 @@ module tb #(
     $display(
         "CHECK buffer_drain %s: round %0d, m_ld_tag_ready bound high for the older load in %0d cycles, %0d of them after its first return, and low for the younger in %0d",
         cfg_name, round, a_high, a_high_drain, b_low);
+    if (a_oldest)
+      $display(
+          "CHECK buffer_drain %s: round %0d, the oldest open load's tag held high in %0d of %0d cycles from its first return to its last",
+          cfg_name, round, a_rate_cycles - a_dropped, a_rate_cycles);
+    if (a_oldest && pace == 0 && split == 0 && last_accept - first_accept + 1 != a_total)
+      fail($sformatf(
+           "buffer_drain round %0d: the oldest open load's %0d returns, offered every cycle, were taken over %0d cycles",
+           round,
+           a_total,
+           last_accept - first_accept + 1
+           ));
+    if (a_oldest && a_rate_cycles == 0)
+      fail($sformatf(
+           "buffer_drain round %0d: no cycle after the oldest open load's first return was checked",
+           round
+           ));
     if (b_fill != b_limit)
       fail($sformatf(
            "buffer_drain round %0d: the younger load took %0d entries before the older load's first return, the rule lets it take %0d",
@@ -909,6 +973,7 @@ module tb #(
   task automatic test_buffer_drain();
     init_regs();
     env.set_idle(0, 0, 0);
+    env.ld.stray_pct = 0;
     env.core.slow_cmt_pct = 0;
     env.core.cmt_max = 4;
     tick(100);
@@ -1424,6 +1489,7 @@ module tb #(
 
   `include "tests_undo.svh"
   `include "tests_xlane.svh"
+  `include "tests_wrport.svh"
 
   // RUN
   initial begin
@@ -1490,6 +1556,12 @@ module tb #(
       "xlane_hazards": test_xlane_hazards();
       "xlane_kill": test_xlane_kill();
       "xlane_errors": test_xlane_errors();
+      "wrport_kept_entry": test_wrport_kept_entry();
+      "wrport_partial_order": test_wrport_partial_order();
+      "wrport_closing_order": test_wrport_closing_order();
+      "wrport_kill_sweep": test_wrport_kill_sweep();
+      "wrport_stream": test_wrport_stream();
+      "wrport_errors": test_wrport_errors();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

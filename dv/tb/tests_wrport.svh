@@ -1,0 +1,551 @@
+  // WRITE PORT STAGE TESTS
+  int wrport_wait_limit = 3000;
+
+  task automatic wrport_stop(string msg);
+    fail(msg);
+    $error("%s %s %0d stopped during %s", test_name, cfg_name, seed, phase);
+    $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);
+  endtask
+
+  // HELPERS
+  // A manual writer of a whole register group, written by the test.
+  function automatic instr_c stage_writer(int reg_num, int lmul_log2);
+    instr_c ins;
+    ins = new_instr(K_ALU, 0, lmul_log2, vlmax_of(0, lmul_log2));
+    ins.vd_en  = 1;
+    ins.vd_reg = reg_num;
+    undo_manual(ins);
+    return ins;
+  endfunction
+
+  // A manual reader whose reads the test pushes as raw requests.
+  function automatic instr_c stage_reader(int reg_num, int lmul_log2);
+    instr_c ins;
+    ins = mk_read(reg_num, 0, 0, lmul_log2, vlmax_of(0, lmul_log2));
+    undo_manual(ins);
+    return ins;
+  endfunction
+
+  function automatic int groups_of(int lmul_log2);
+    return (lmul_log2 > 0) ? WPR << lmul_log2 : WPR;
+  endfunction
+
+  function automatic int staged(int port, instr_c ins);
+    int n;
+    n = 0;
+    foreach (env.wp[port].stage[i]) if (env.wp[port].stage[i].ins == ins) n++;
+    return n;
+  endfunction
+
+  task automatic wait_staged(int port, instr_c ins, int count, string what);
+    phase = what;
+    for (int left = wrport_wait_limit; staged(port, ins) < count; left--) begin
+      if (left == 0)
+        wrport_stop($sformatf(
+                    "%0d writes of tag %0d not taken into the stage of port %0d",
+                    count,
+                    ins.tag,
+                    port
+                    ));
+      tick(1);
+    end
+  endtask
+
+  function automatic bit reads_idle();
+    foreach (env.rp[p]) if (!env.rp[p].idle()) return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_reads(string what);
+    phase = what;
+    for (int left = wrport_wait_limit; !reads_idle(); left--) begin
+      if (left == 0) wrport_stop("raw reads not granted");
+      tick(1);
+    end
+  endtask
+
+  task automatic wait_stage_empty(int port, string what);
+    phase = what;
+    for (int left = wrport_wait_limit; !env.wp[port].idle(); left--) begin
+      if (left == 0) wrport_stop($sformatf("port %0d still holds writes", port));
+      tick(1);
+    end
+  endtask
+
+  task automatic read_back(int reg_num, int lmul_log2, string what);
+    instr_c ins;
+    ins = mk_read(reg_num, 0, 0, lmul_log2, vlmax_of(0, lmul_log2));
+    ins.spec = 1;
+    push(ins);
+    wait_idle(what);
+  endtask
+
+  // KEPT ENTRY
+  // Y's first two writes fill the pool of port p, held by WAW behind the
+  // older writer O, and Y's third is refused. On the same port, the writer
+  // replaces that offer with O's write, which m_wr_oldest_tag names, and the
+  // kept entry takes it. On another port, O's writes go in there while Y's
+  // third offer stays refused.
+  task automatic kept_entry_round(int round, bit other_port);
+    instr_c older;
+    instr_c younger;
+    int p;
+    int q;
+    int n;
+    int lmul;
+    longint replaced;
+    longint kept;
+    longint refused;
+    lmul = (WPR >= 4) ? 0 : 1;
+    n = groups_of(lmul);
+    p = round % NW;
+    q = other_port ? (p + 1) % NW : p;
+    older = stage_writer(8, lmul);
+    younger = stage_writer(8, lmul);
+    push(older);
+    push(younger);
+    wait_issued();
+
+    replaced = env.wp[p].st_replaced;
+    kept = env.wp[p].st_kept;
+    refused = env.wp[p].st_refused;
+    env.wp[p].young_first = 1;
+    for (int g = 0; g < n; g++) env.wp[p].add(undo_item(younger, g, rand_data(), all_en(), 1));
+    wait_staged(p, younger, 2, "younger writes in the pool");
+    phase = "younger write refused";
+    for (int left = wrport_wait_limit; env.wp[p].st_refused == refused; left--) begin
+      if (left == 0) wrport_stop("the third younger write was never refused");
+      tick(1);
+    end
+    tick(rnd_range(1, 6));
+    if (younger.closed.num() != 0)
+      fail($sformatf(
+           "kept_entry round %0d: a write of the younger tag %0d was accepted before the older writer closed v8",
+           round,
+           younger.tag
+           ));
+
+    for (int g = 0; g < n; g++) env.wp[q].add(undo_item(older, g, rand_data(), all_en(), 1));
+    for (int g = 0; g < n; g++) wait_closed(older, g, "older writes");
+    for (int g = 0; g < n; g++) wait_closed(younger, g, "younger writes");
+    env.wp[p].young_first = 0;
+    undo_finish(older);
+    undo_finish(younger);
+    $display(
+        "CHECK wrport_kept_entry %s: round %0d, older writer on port %0d, younger on port %0d: %0d refused offers, %0d replaced by the oldest tag, %0d writes taken with two entries held",
+        cfg_name, round, q, p, env.wp[p].st_refused - refused, env.wp[p].st_replaced - replaced,
+        env.wp[p].st_kept - kept);
+    if (!other_port && env.wp[p].st_replaced == replaced)
+      fail($sformatf(
+           "kept_entry round %0d: no refused offer of port %0d was replaced with the oldest tag's write",
+           round,
+           p
+           ));
+    if (!other_port && env.wp[p].st_kept == kept)
+      fail($sformatf(
+           "kept_entry round %0d: no write of port %0d was taken while two stage entries were held",
+           round,
+           p
+           ));
+    read_back(8, lmul, "read back after the shared port round");
+  endtask
+
+  task automatic test_wrport_kept_entry();
+    undo_setup();
+    for (int round = 0; round < 4; round++) kept_entry_round(round, 0);
+    if (NW >= 2) for (int round = 0; round < 4; round++) kept_entry_round(round, 1);
+  endtask
+
+  // PARTIAL WRITES IN ORDER
+  // W writes group 0 of v8 twice on one port, all bytes and then a random
+  // part. The first is held by WAR on R, so both wait in the stage, and the
+  // read after them must see the second write's bytes over the first's.
+  task automatic test_wrport_partial_order();
+    instr_c reader;
+    instr_c writer;
+    mask_t part;
+    int p;
+    undo_setup();
+    for (int round = 0; round < 8; round++) begin
+      p = round % NW;
+      reader = new_instr(K_READ, 0, 0, DBYTES);
+      reader.src_en[1] = 1;
+      reader.src_reg[1] = 8;
+      undo_manual(reader);
+      writer = new_instr(K_ALU, 0, 0, DBYTES);
+      writer.vd_en = 1;
+      writer.vd_reg = 8;
+      undo_manual(writer);
+      push(reader);
+      push(writer);
+      wait_issued();
+
+      part = rand_en();
+      if (part == 0 || part == all_en()) part = all_en() >> (DBYTES / 2);
+      env.wp[p].add(undo_item(writer, 0, rand_data(), all_en(), 0));
+      env.wp[p].add(undo_item(writer, 0, rand_data(), part, 1));
+      wait_staged(p, writer, 2, "two partial writes in the stage");
+      tick(rnd_range(0, 5));
+      if (writer.closed.exists(0) || staged(p, writer) != 2)
+        fail($sformatf(
+             "partial_order round %0d: a write of tag %0d left the stage before its older reader read the group",
+             round,
+             writer.tag
+             ));
+      env.rp[round%NR].push_raw(reader.tag, 1, 0, 0);
+      wait_closed(writer, 0, "partial writes");
+      wait_reads("older read");
+      undo_finish(reader);
+      undo_finish(writer);
+      read_back(8, 0, "read after the partial writes");
+    end
+  endtask
+
+  // CLOSING WRITE BEHIND ITS STAGE
+  // R reads v12 and v8, X writes v12, A closes every group of v8 and B,
+  // younger, writes v8 on another port. X and A wait in port p's stage on
+  // WAR until R reads, while B waits in port q's stage. C reads v8 between A
+  // and B, so it must see A's data and B must wait for it. v8 must end with
+  // B's data.
+  task automatic test_wrport_closing_order();
+    instr_c r;
+    instr_c x;
+    instr_c a;
+    instr_c c;
+    instr_c b;
+    int p;
+    int q;
+    if (NW < 2) wrport_stop("the closing order test needs two write ports");
+    undo_setup();
+    for (int round = 0; round < 6; round++) begin
+      p = round % NW;
+      q = (p + 1) % NW;
+      r = new_instr(K_READ, 0, 0, vlmax_of(0, 0));
+      r.src_en[0] = 1;
+      r.src_reg[0] = 12;
+      r.src_en[1] = 1;
+      r.src_reg[1] = 8;
+      undo_manual(r);
+      x = stage_writer(12, 0);
+      a = stage_writer(8, 0);
+      c = mk_read(8, 0, 0, 0, vlmax_of(0, 0));
+      c.spec = 1;
+      b = stage_writer(8, 0);
+      push(r);
+      push(x);
+      push(a);
+      push(c);
+      push(b);
+      wait_issued();
+
+      env.wp[p].add(undo_item(x, 0, rand_data(), all_en(), 1));
+      for (int g = 0; g < WPR; g++) env.wp[p].add(undo_item(a, g, rand_data(), all_en(), 1));
+      for (int g = 0; g < WPR; g++) env.wp[q].add(undo_item(b, g, rand_data(), all_en(), 1));
+      wait_staged(q, b, 1, "younger writer in its stage");
+      wait_staged(p, a, 1, "closing write in its stage");
+      tick(rnd_range(0, 6));
+      if (a.closed.num() != 0 || b.closed.num() != 0)
+        fail($sformatf(
+             "closing_order round %0d: a write of v8 was accepted before the older reader read v8",
+             round
+             ));
+
+      for (int g = 0; g < WPR; g++) env.rp[0].push_raw(r.tag, 0, g, 0);
+      for (int g = 0; g < WPR; g++) env.rp[1].push_raw(r.tag, 1, g, 0);
+      for (int g = 1; g < WPR; g++) env.wp[p].add(undo_item(x, g, rand_data(), all_en(), 1));
+      for (int g = 0; g < WPR; g++) wait_closed(b, g, "younger writer");
+      for (int g = 0; g < WPR; g++) begin
+        if (!a.closed.exists(g) || a.closed[g] >= b.closed[g])
+          fail($sformatf(
+               "closing_order round %0d: v8 group %0d closed by the younger tag %0d at cycle %0d, the older tag %0d at %0d",
+               round,
+               g,
+               b.tag,
+               b.closed[g],
+               a.tag,
+               a.closed.exists(g) ? a.closed[g] : -1
+               ));
+        if (!c.granted.exists(65536 + g) || c.granted[65536+g] > b.closed[g])
+          fail($sformatf(
+               "closing_order round %0d: v8 group %0d written by the younger tag %0d at cycle %0d before the older read of it",
+               round,
+               g,
+               b.tag,
+               b.closed[g]
+               ));
+      end
+      for (int g = 0; g < WPR; g++) wait_closed(x, g, "older writer of v12");
+      wait_reads("reads of the oldest reader");
+      undo_finish(r);
+      undo_finish(x);
+      undo_finish(a);
+      undo_finish(b);
+      read_back(8, 0, "read after the closing order round");
+    end
+  endtask
+
+  // KILL AND FAULT SWEEP
+  // A speculative single-group writer T is the oldest uncommitted tag, and
+  // its write is the first to its group, so it saves the old word. The kill
+  // or fault comes k cycles after the write's handshake, for k from 0 to 8,
+  // so it meets the write in the port stage, at the head of its bank queue,
+  // in its save read and as the save lands. A fault at T's first element
+  // restores the whole group. Every register is read back after each
+  // rollback.
+  task automatic test_wrport_kill_sweep();
+    instr_c t;
+    wr_item_c w;
+    int p;
+    int group;
+    int offset;
+    bit accepted;
+    int dropped_count[2];
+    int accepted_count[2];
+    undo_setup();
+    foreach (dropped_count[f]) begin
+      dropped_count[f]  = 0;
+      accepted_count[f] = 0;
+    end
+    for (int fault = 0; fault < 2; fault++)
+    for (int k = 0; k <= 8; k++) begin
+      p = k % NW;
+      group = (k + fault) % WPR;
+      env.core.hold_commit = 1;
+      t = one_group_writer(16, group);
+      undo_manual(t);
+      push(t);
+      wait_issued();
+
+      // The write is taken two cycles after it is added, and so is the
+      // kill after it is requested.
+      w = undo_item(t, group, rand_data(), all_en(), 1);
+      w.avail = now + 1;
+      env.wp[p].add(w);
+      tick(k);
+      undo_kill(t, fault, fault ? t.vstart : 0, $sformatf("%s %0d cycles after the write", kill_word(
+                fault), k));
+      offset = (w.taken_at >= 0) ? env.core.kill_cycle - w.taken_at : -1;
+      accepted = t.closed.exists(group) && t.closed[group] < env.core.kill_cycle;
+      $display(
+          "CHECK wrport_kill_sweep %s: %s requested %0d cycles after the write, handshake offset %0d, write accepted before it %0d",
+          cfg_name, kill_word(fault), k, offset, accepted);
+      if (offset > 0 && !accepted) dropped_count[fault]++;
+      if (accepted) accepted_count[fault]++;
+      env.core.hold_commit = 0;
+      wait_drain("drain after the sweep rollback");
+      check_state($sformatf("the %s %0d cycles after the write", kill_word(fault), k));
+    end
+    foreach (dropped_count[f])
+    if (dropped_count[f] == 0 || accepted_count[f] == 0)
+      fail($sformatf(
+           "kill_sweep: the %s met the write in the port stage in %0d rounds and after its acceptance in %0d, both must happen",
+           kill_word(
+               f
+           ),
+           dropped_count[f],
+           accepted_count[f]
+           ));
+  endtask
+
+  // SUSTAINED STREAM
+  // Port p writes every group of v(8p) to v(8p + 7) in order, all ports in
+  // step. Group J of those four register groups lies in distinct banks, and
+  // the writers are not speculative, so no save takes a bank. Every port
+  // must take a write and pulse m_wr_accept in every cycle from its first
+  // to its last.
+  task automatic test_wrport_stream();
+    instr_c writers[$];
+    instr_c w;
+    int n;
+    int banks[$];
+    int offers[4];
+    int refused[4];
+    int taken[4][$];
+    int pulses[4][$];
+    bit done;
+    if (NW > 4) wrport_stop("the stream test drives at most four write ports");
+    undo_setup();
+    n = groups_of(3);
+    for (int k = 0; k < n; k++) begin
+      banks.delete();
+      for (int p = 0; p < NW; p++) begin
+        foreach (banks[i])
+        if (banks[i] == bank_of(8 * p + k / WPR, k % WPR))
+          wrport_stop($sformatf("ports %0d and %0d write bank %0d in step %0d", i, p, banks[i], k));
+        banks.push_back(bank_of(8 * p + k / WPR, k % WPR));
+      end
+    end
+
+    for (int round = 0; round < 3; round++) begin
+      writers.delete();
+      for (int p = 0; p < NW; p++) begin
+        w = stage_writer(8 * p, 3);
+        w.spec = 0;
+        writers.push_back(w);
+        push(w);
+      end
+      wait_issued();
+      while (!env.core.all_committed()) tick(1);
+      foreach (offers[p]) begin
+        offers[p]  = 0;
+        refused[p] = 0;
+        taken[p].delete();
+        pulses[p].delete();
+      end
+      for (int p = 0; p < NW; p++)
+      for (int k = 0; k < n; k++) begin
+        wr_item_c item;
+        item = undo_item(writers[p], k, rand_data(), all_en(), 1);
+        item.avail = now + 1;
+        env.wp[p].add(item);
+      end
+
+      phase = "write stream";
+      done = 0;
+      for (int left = wrport_wait_limit; !done; left--) begin
+        if (left == 0) wrport_stop("the write stream did not finish");
+        tick(1);
+        for (int p = 0; p < NW; p++) begin
+          if (s_wr_valid[p]) offers[p]++;
+          if (s_wr_valid[p] && !s_wr_ready[p] && taken[p].size() != 0) refused[p]++;
+          if (s_wr_valid[p] && s_wr_ready[p]) taken[p].push_back(now);
+          if (m_wr_accept[p]) pulses[p].push_back(now);
+        end
+        done = 1;
+        for (int p = 0; p < NW; p++) if (pulses[p].size() < n) done = 0;
+      end
+      for (int p = 0; p < NW; p++) begin
+        $display(
+            "CHECK wrport_stream %s: round %0d port %0d, %0d writes taken over %0d cycles, %0d pulses over %0d cycles, %0d offers refused after the first write",
+            cfg_name, round, p, taken[p].size(), taken[p][$] - taken[p][0] + 1, pulses[p].size(),
+            pulses[p][$] - pulses[p][0] + 1, refused[p]);
+        if (refused[p] != 0 || taken[p].size() != n || taken[p][$] - taken[p][0] != n - 1)
+          fail($sformatf(
+               "stream round %0d: port %0d took %0d writes over %0d cycles with %0d offers refused, one per cycle expected",
+               round,
+               p,
+               taken[p].size(),
+               taken[p][$] - taken[p][0] + 1,
+               refused[p]
+               ));
+        if (pulses[p].size() != n || pulses[p][$] - pulses[p][0] != n - 1)
+          fail($sformatf(
+               "stream round %0d: port %0d pulsed m_wr_accept %0d times over %0d cycles, one per cycle expected",
+               round,
+               p,
+               pulses[p].size(),
+               pulses[p][$] - pulses[p][0] + 1
+               ));
+        if (pulses[p][0] - taken[p][0] < 2)
+          fail($sformatf(
+               "stream round %0d: port %0d pulsed m_wr_accept %0d cycles after its first handshake",
+               round,
+               p,
+               pulses[p][0] - taken[p][0]
+               ));
+      end
+      foreach (writers[p]) undo_finish(writers[p]);
+      wait_idle("write stream round");
+      for (int p = 0; p < NW; p++) read_back(8 * p, 3, "read back of the stream");
+    end
+  endtask
+
+  // WRITE ERRORS FROM THE STAGE
+  // m writes v4 at LMUL 2 over half the group, so groups WPR and up lie
+  // outside its body, and n has no destination. R reads group 0 of v4 ahead
+  // of m. Each port gets a write of a tag not in flight, one without a
+  // destination, one outside the body and a write to a closed group. On
+  // port 0 a refused write then waits behind m's write of group 0, held by
+  // WAR on R, and a second closing write of group 0 is refused only after
+  // the first is accepted.
+  task automatic test_wrport_errors();
+    instr_c r;
+    instr_c m;
+    instr_c n;
+    instr_c producer;
+    instr_c consumer;
+    int notin;
+    int half;
+    int rport;
+    int group;
+    longint errors_before[4];
+    undo_setup();
+    env.core.hold_commit = 1;
+    half = vlmax_of(0, 1) / 2;
+    r = new_instr(K_READ, 0, 0, DBYTES);
+    r.src_en[1] = 1;
+    r.src_reg[1] = 4;
+    undo_manual(r);
+    m = new_instr(K_READ, 0, 1, half);
+    m.vd_en = 1;
+    m.vd_reg = 4;
+    undo_manual(m);
+    n = stage_reader(16, 0);
+    push(r);
+    push(m);
+    push(n);
+    wait_issued();
+    notin = (n.tag + 3) % 8;
+    for (int p = 0; p < NW; p++) errors_before[p] = env.wp[p].st_errors;
+
+    // every error on every port
+    for (int p = 0; p < NW; p++) begin
+      group = 1 + p % (WPR - 1);
+      env.wp[p].add(raw_item(notin, 0, 1, ERR_NOTAG));
+      env.wp[p].add(raw_item(n.tag, 0, 1, ERR_OPERAND));
+      env.wp[p].add(raw_item(m.tag, 2 * WPR - 1, 1, ERR_RANGE));
+      if (!m.closed.exists(group)) env.wp[p].add(raw_item(m.tag, group, 1, 0));
+      env.wp[p].add(raw_item(m.tag, group, 1, ERR_CLOSED));
+      wait_stage_empty(p, $sformatf("errors on port %0d", p));
+    end
+
+    // a refused write behind a held one
+    env.wp[0].add(raw_item(m.tag, 0, 1, 0));
+    env.wp[0].add(raw_item(notin, 0, 1, ERR_NOTAG));
+    env.wp[0].add(raw_item(m.tag, 0, 1, ERR_CLOSED));
+    tick(20);
+    if (m.closed.exists(0))
+      fail("errors: m's write of group 0 was accepted before the older reader read it");
+    if (env.wp[0].st_errors - errors_before[0] < 5)
+      fail("errors: the write of a tag not in flight waited behind a write held by WAR");
+    env.rp[0].push_raw(r.tag, 1, 0, 0);
+    for (int g = 0; g < WPR; g++) env.rp[NR-1].push_raw(n.tag, 1, g, 0);
+    wait_stage_empty(0, "second closing write after the held one");
+    wait_reads("reads of the older reader");
+    for (int p = 0; p < NW; p++) begin
+      $display("CHECK wrport_errors %s: port %0d reported %0d write errors", cfg_name, p,
+               env.wp[p].st_errors - errors_before[p]);
+      if (env.wp[p].st_errors - errors_before[p] < ((p == 0) ? 6 : 4))
+        fail($sformatf("errors: port %0d reported %0d write errors", p,
+                       env.wp[p].st_errors - errors_before[p]));
+    end
+
+    // reads refused off the grant path wait for the next group's RAW
+    producer = stage_writer(20, 0);
+    consumer = stage_reader(20, 0);
+    push(producer);
+    push(consumer);
+    wait_issued();
+    rport = NR - 1;
+    env.rp[rport].push_raw(consumer.tag, 1, 1, ERR_ORDER);
+    tick(12);
+    if (env.rp[rport].idle())
+      fail("errors: a read refused with ERR_ORDER was granted while the operand's next group waited on RAW");
+    for (int g = 0; g < WPR; g++) env.wp[0].add(undo_item(producer, g, rand_data(), all_en(), 1));
+    for (int g = 0; g < WPR; g++) wait_closed(producer, g, "producer of v20");
+    for (int g = 0; g < WPR; g++) env.rp[rport].push_raw(consumer.tag, 1, g, 0);
+    env.rp[rport].push_raw(consumer.tag, 1, 0, ERR_RANGE);
+    wait_reads("reads of v20");
+
+    for (int g = 1; g < WPR; g++)
+    if (!m.closed.exists(g)) env.wp[g%NW].add(raw_item(m.tag, g, 1, 0));
+    foreach (env.wp[p]) wait_stage_empty(p, "remaining writes of m");
+    undo_finish(r);
+    undo_finish(m);
+    undo_finish(n);
+    undo_finish(producer);
+    undo_finish(consumer);
+    env.core.hold_commit = 0;
+    wait_idle("write errors");
+    env.check_perf_sum = 1;
+  endtask

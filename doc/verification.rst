@@ -111,7 +111,8 @@ chain_stream          vle32, vfmacc.vv, vse32 at LMUL 8 and SEW 32, with the
                       build
 buffer_drain          a younger load's returns wait on WAR and fill the
                       transfer buffer as far as the tag readiness rule
-                      allows, and an older load's returns still drain
+                      allows, and the oldest open load's returns drain at
+                      one per cycle
 r1_transfer_buffer    design review R1: younger load returns fill the
                       transfer buffer while the oldest load's group is out
 r5_partial_return     design review R5: a group returned in two parts
@@ -156,6 +157,22 @@ xlane_hazards         cross-lane reads chained behind a producer and held
 xlane_kill            a kill in mid-stream
 xlane_errors          every cross-lane protocol error, and windows of an EEW
                       1 operand and of an operand at EMUL 1/8
+wrport_kept_entry     design review S2 and V3: a younger writer's WAW-held
+                      writes fill a port's pool, and the older writer's
+                      write replaces a refused offer and takes the kept
+                      entry, or comes in on another port
+wrport_partial_order  two partial writes of one group on one port, the
+                      first held by WAR, keep their order
+wrport_closing_order  design review V4: an older closing write waits in its
+                      stage while a younger writer of the group waits on
+                      another port
+wrport_kill_sweep     design review V1: a kill and a fault 0 to 8 cycles
+                      after the handshake of a first speculative write
+wrport_stream         one write per cycle on every write port over a stream
+                      without hazards
+wrport_errors         every write error on every write port, one behind a
+                      held write, and reads refused with ERR_ORDER and
+                      ERR_RANGE
 ====================  ======================================================
 
 Every test that takes a rollback prints a ``PERF rollback`` line with the
@@ -199,6 +216,68 @@ the lane1 build, where RES_BOUND(8) is the whole sub-log. The fault comes
 after half of the load's groups, or after group 7 where that is later,
 because the compare closes group 0 of v0 only once groups 0 to 7 of v8 are
 closed.
+
+Write port stages
+~~~~~~~~~~~~~~~~~
+
+The write agents keep their own copy of each port stage: a write enters it at
+its handshake and leaves when ``m_wr_accept`` names its tag and group, when an
+error report names its tag, or when a kill of its tag is taken. An acceptance
+pulse names the first write of its (tag, group) in the copy, and the write
+goes to the model in the pulse cycle, ahead of that cycle's reads, kill and
+commit, with WAW and WAR checked against every pulse of the cycle before any
+of them closes a group. A group counts as closed from the cycle before the
+pulse, so a dependent read is eligible in the pulse cycle. A pulse that names
+no write in the copy, or a write the model refuses, fails the test, as does a
+pulse for a write that entered its queue between a kill and rollback done.
+``m_ld_accept`` is held to the same window.
+
+A write error must name the first write of its tag that the model would
+refuse at that point, with the model's code, on the port's own error source.
+The stage can first see the error in the cycle after the handshake, or in
+the cycle of the acceptance pulse of an earlier write of the same (tag,
+group). We require the report from the cycle after that up to four cycles
+after it, not counting rollback and drain cycles, and never earlier than two
+cycles after the handshake. A write of a killed tag leaves the copy in the
+kill cycle and must be neither accepted nor reported.
+
+``s_wr_ready`` is checked against the entries the copy holds, counting a
+refused write as held in the cycle of its report. With fewer than two held,
+or fewer than three and the offer's tag on ``m_wr_oldest_tag``, it must be
+high. With three held it must be low, and with two held it must be low for
+another tag when neither held write has the oldest tag, no held write can be
+refused and the oldest tag has not changed for two cycles. ``m_wr_oldest_tag``
+must never name an instruction younger than one whose destination has been
+open for the last four cycles, and must name one that was open within the
+last five. A load may hold its group open in the transfer buffer after its
+closing return, so a load always counts as possibly open. The check pauses
+for six cycles after a kill or a reset.
+
+A shared write port offers a result of the tag that ``m_wr_oldest_tag``
+names whenever it holds one, and otherwise the oldest instruction's first
+result. In ``wrport_kept_entry`` one port reverses that order: it offers
+its youngest result and replaces an offer only after it was refused. A write
+left in a port stage at a reset makes the bytes it enables unknown in the
+model.
+
+The tests of the stages run manual instructions whose writes the test
+places on chosen ports. ``wrport_kill_sweep`` cannot see the stage a write
+is in, so it moves the kill from the cycle of the write's handshake to eight
+cycles after it, and fails unless both a kill that meets the write in its
+port stage and one that comes after its acceptance pulse occur, for the kill
+and for the fault. ``wrport_stream`` writes group J of v0, v8, v16 and v24 at
+LMUL 8 from ports 0 to 3 in step. These groups lie in distinct banks at every
+build it runs, which the test checks first, and the writers are not
+speculative, so no save takes a bank. Each port must take a write and pulse
+``m_wr_accept`` in every cycle from its first to its last.
+
+A refused read of ERR_NOTAG or ERR_OPERAND must be granted in its first
+cycle. One of ERR_RANGE or ERR_ORDER waits as a read of its operand's next
+group would, so the read agents time it on that group's RAW readiness and
+fail a grant while that group is still held. ``buffer_drain`` holds the
+oldest open load's tag high in every cycle from its first return to its
+last, and where all its returns are offered at once it must take them in
+consecutive cycles.
 
 Cross-lane tests
 ~~~~~~~~~~~~~~~~

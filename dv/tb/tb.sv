@@ -1322,6 +1322,9 @@ module tb #(
     env.wp[0].add(raw_item(n.tag, 0, 1, 10));
     env.wp[NW-1].add(raw_item(m.tag, 2 * WPR - 1, 1, 11));
     for (int g = 0; g < WPR; g++) env.wp[g%NW].add(raw_item(m.tag, g, 1, 0));
+    // A write in a port stage closes nothing, so the writes to closed groups
+    // go in only once the closing writes are accepted.
+    for (int p = 0; p < NW; p++) while (!env.wp[p].idle()) tick(1);
     env.wp[0].add(raw_item(m.tag, 0, 1, 13));
     env.wp[0].add(raw_item(m.tag, WPR - 1, 0, 13));
     for (int p = 0; p < NW; p++) while (!env.wp[p].idle()) tick(1);

@@ -469,18 +469,20 @@ package dvr_tb_pkg;
     end
   endfunction
 
-  // A read is eligible in the cycle after every older writer of its group
-  // handed over the closing write. Load returns are taken by the transfer
-  // buffer before they count, so a read behind a load is never timed.
-  // Returns 1 when eligible, 0 when held by a write-port writer and 2 when
-  // held by a load.
+  // A read is eligible in the cycle of the acceptance pulse of every older
+  // writer's closing write of its group. Load returns are taken by the
+  // transfer buffer before they count, so a read behind a load is never
+  // timed. Manual writers count too, since the acceptance pulses close
+  // their groups. Returns 1 when eligible, 0 when held by a write-port
+  // writer and 2 when held by a load.
   function automatic int read_eligible(core_c core, instr_c ins, int opnd, int group);
     int w;
     instr_c x;
     w = ins.src_word(opnd, group);
     foreach (core.inflight[i]) begin
       x = core.inflight[i];
-      if (x.seq >= ins.seq || !x.checked()) continue;
+      if (x.seq >= ins.seq || x.exp_err != 0 || x.killed) continue;
+      if (!x.manual && !x.checked()) continue;
       for (int j = x.dlo; j <= x.dhi; j++) begin
         if (x.dst_word(j) != w) continue;
         if (x.kind == K_LOAD) return 2;

@@ -1460,6 +1460,7 @@ package dvr_tb_pkg;
     bit oldest_valid;  // m_wr_oldest_valid and m_wr_oldest_tag of the last cycle
     int oldest_tag;
     bit [7:0] kill_mask;  // tags the last kill removed
+    bit [7:0] raw_write_tags;  // tags of test-made writes not yet accepted or refused
     int seq_next;
     int hold_commit;
     int cmt_min = 1;
@@ -1768,6 +1769,7 @@ package dvr_tb_pkg;
       ins = oldest_uncommitted();
       if (ins == null || now < ins.commit_at) return;
       if (ins == undo_refused) return;
+      if (raw_write_tags[ins.tag]) return;
       if (trap_ins != null && ins.seq > trap_ins.seq) return;
       d_cmt_valid = 1;
       d_cmt_tag = ins.tag;
@@ -2483,6 +2485,11 @@ package dvr_tb_pkg;
       d_rst_n = 1;
       if (core.kill_wait_rb || core.d_kill_valid) drop_killed();
       if (inject_pct > 0 && chance(inject_pct)) inject();
+      core.raw_write_tags = '0;
+      foreach (wp[p]) begin
+        foreach (wp[p].pool[i]) if (wp[p].pool[i].raw) core.raw_write_tags[wp[p].pool[i].tag] = 1;
+        foreach (wp[p].stage[i]) if (wp[p].stage[i].raw) core.raw_write_tags[wp[p].stage[i].tag] = 1;
+      end
       core.drive_kill();
       core.drive_commit();
       core.drive_issue();
@@ -2680,7 +2687,9 @@ package dvr_tb_pkg;
 
     // Requests that must be refused, mixed into live traffic. Only tags of
     // uncommitted instructions are used, so none can retire and come back
-    // as an instruction that would take the request.
+    // as an instruction that would take the request. A refused write waits
+    // in its port stage, where the block holds its tag's slot but the model
+    // does not, so the commits stop at its tag until it is reported.
     function void inject();
       instr_c cands[$];
       instr_c x;

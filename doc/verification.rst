@@ -223,10 +223,11 @@ Write port stages
 The write agents keep their own copy of each port stage: a write enters it at
 its handshake and leaves when ``m_wr_accept`` names its tag and group, when an
 error report names its tag, or when a kill of its tag is taken. An acceptance
-pulse names the first write of its (tag, group) in the copy, and the write
-goes to the model in the pulse cycle, ahead of that cycle's reads, kill and
-commit, with WAW and WAR checked against every pulse of the cycle before any
-of them closes a group. A group counts as closed from the cycle before the
+pulse names the first write of its (tag, group) in the copy. The write goes
+to the model at the falling edge of the pulse cycle, ahead of the reads,
+cross-lane requests, kill and commit sampled at the end of that cycle, with
+WAW and WAR checked against every pulse of the cycle before any of them
+closes a group. A group counts as closed from the cycle before the
 pulse, so a dependent read is eligible in the pulse cycle. A pulse that names
 no write in the copy, or a write the model refuses, fails the test, as does a
 pulse for a write that entered its queue between a kill and rollback done.

@@ -1054,7 +1054,7 @@ package dvr_tb_pkg;
         w = stage[i];
         stage.delete(i);
         st_accepts++;
-        last_accept = now;
+        last_accept = now + 1;
         return w;
       end
       fail($sformatf(
@@ -1067,7 +1067,8 @@ package dvr_tb_pkg;
     endfunction
 
     // An accepted write goes to the model, which orders it against every
-    // other access.
+    // other access. Called in the pulse cycle, while now is still the cycle
+    // of its entry into the bank queue.
     function void commit_accepted(wr_item_c w);
       int err;
       instr_c owner;
@@ -1090,21 +1091,21 @@ package dvr_tb_pkg;
              w.group,
              w.intent
              ));
-      if (core.in_rollback(now - 1))
+      if (core.in_rollback(now))
         fail($sformatf(
              "write port %0d: write of tag %0d group %0d accepted in cycle %0d, after the kill at cycle %0d and before rollback done",
              id,
              w.tag,
              w.group,
-             now - 1,
+             now,
              core.kill_cycle
              ));
       if (!w.raw && w.ins != null && !w.ins.killed) begin
-        if (w.last) w.ins.closed[w.group] = now - 1;
+        if (w.last) w.ins.closed[w.group] = now;
         w.ins.write_done();
       end else if (w.raw && err == 0 && w.last) begin
         owner = core.find_live(w.tag);
-        if (owner != null) owner.closed[w.group] = now - 1;
+        if (owner != null) owner.closed[w.group] = now;
       end
     endfunction
 
@@ -2499,14 +2500,15 @@ package dvr_tb_pkg;
     endfunction
 
     // WRITE PORT STAGES
-    // Acceptance pulses and error reports name writes that entered a bank
-    // queue or were checked in the cycle before, so they go to the model
-    // ahead of this cycle's reads, kill and commit. Every pulse is checked
-    // against WAW and WAR before any of them closes a group.
-    function void stage_events();
+    // An acceptance pulse names a write that entered its bank queue in the
+    // cycle before. It is taken in the middle of the pulse cycle, before
+    // that cycle's end, where now still counts the cycle before, so the
+    // model has the write ahead of every read, cross-lane request, kill and
+    // commit of the pulse cycle. Every pulse is checked against WAW and WAR
+    // before any of them closes a group.
+    function void take_accepts();
       wr_item_c taken[8];
-      int held[8];
-      int refused[8];
+      if (in_wr_accept == 0) return;
       for (int p = 0; p < cfg_nw; p++) begin
         taken[p] = null;
         if (in_wr_accept[p]) taken[p] = wp[p].take_accepted(in_wr_accept_tag[p], in_wr_accept_group[p]);
@@ -2515,6 +2517,12 @@ package dvr_tb_pkg;
       if (taken[p] != null && !taken[p].raw && taken[p].ins != null && !taken[p].ins.killed)
         waw_war_check(core, taken[p].ins, taken[p].group);
       for (int p = 0; p < cfg_nw; p++) if (taken[p] != null) wp[p].commit_accepted(taken[p]);
+    endfunction
+
+    // Error reports name writes the stage checked in the cycle before.
+    function void stage_events();
+      int held[8];
+      int refused[8];
       for (int p = 0; p < cfg_nw; p++) begin
         held[p] = wp[p].stage.size();
         refused[p] = in_err_valid[SRC_WRITE+p];

@@ -253,13 +253,7 @@ module tb #(
         env.in_perf_haz[p] = m_perf_rd_hazard[p];
       end
       env.in_wr_ready = '0;
-      env.in_wr_accept = '0;
-      for (int p = 0; p < NW; p++) begin
-        env.in_wr_ready[p] = s_wr_ready[p];
-        env.in_wr_accept[p] = m_wr_accept[p];
-        env.in_wr_accept_tag[p] = int'(m_wr_accept_tag[p*3+:3]);
-        env.in_wr_accept_group[p] = int'(m_wr_accept_group[p*GRP_W+:GRP_W]);
-      end
+      for (int p = 0; p < NW; p++) env.in_wr_ready[p] = s_wr_ready[p];
       env.in_oldest_valid = m_wr_oldest_valid;
       env.in_oldest_tag = int'(m_wr_oldest_tag);
       env.in_ld_accept = m_ld_accept;
@@ -368,6 +362,21 @@ module tb #(
         $error("cycle limit in %s %s %0d", test_name, cfg_name, seed);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);
       end
+    end
+  end
+
+  // ACCEPTANCE PULSES
+  // Writes named by m_wr_accept go to the model in the middle of the pulse
+  // cycle, ahead of the reads and cross-lane requests sampled at its end.
+  always @(negedge clk) begin : accepts
+    if (env != null && rst_n) begin
+      env.in_wr_accept = '0;
+      for (int p = 0; p < NW; p++) begin
+        env.in_wr_accept[p] = m_wr_accept[p];
+        env.in_wr_accept_tag[p] = int'(m_wr_accept_tag[p*3+:3]);
+        env.in_wr_accept_group[p] = int'(m_wr_accept_group[p*GRP_W+:GRP_W]);
+      end
+      env.take_accepts();
     end
   end
 

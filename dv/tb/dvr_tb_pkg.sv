@@ -2860,6 +2860,20 @@ package dvr_tb_pkg;
             core.drain_max, core.drain_over, core.live_max);
       end
       core.rollback_summary();
+      begin
+        longint accepts;
+        longint errors;
+        accepts = 0;
+        errors = 0;
+        foreach (wp[p]) begin
+          accepts += wp[p].st_accepts;
+          errors += wp[p].st_errors;
+        end
+        $display(
+            "CHECK %s %s: %0d write acceptance pulses, %0d write errors from the port stages, %0d load acceptance pulses, m_wr_oldest_tag checked in %0d cycles",
+            test, cfg_name, accepts, errors, st_ld_accepts, st_oldest_checked);
+        if (st_oldest_checked == 0) fail("m_wr_oldest_tag was never checked");
+      end
       $display(
           "CHECK %s %s: a speculative issue was offered with RES_BOUND free entries in every sub-log for three cycles or more in %0d cycles",
           test, cfg_name, room_checked);

@@ -275,10 +275,10 @@ speculative, so no save takes a bank. Each port must take a write and pulse
 A refused read of ERR_NOTAG or ERR_OPERAND must be granted in its first
 cycle. One of ERR_RANGE or ERR_ORDER waits as a read of its operand's next
 group would, so the read agents time it on that group's RAW readiness and
-fail a grant while that group is still held. ``buffer_drain`` holds the
-oldest open load's tag high in every cycle from its first return to its
-last, and where all its returns are offered at once it must take them in
-consecutive cycles.
+fail a grant while that group is still held. In the ``buffer_drain`` rounds
+where the older load is the oldest open instruction, its tag must be high in
+every cycle from its first return to its last, and where all its returns are
+offered at once they must be taken in consecutive cycles.
 
 Cross-lane tests
 ~~~~~~~~~~~~~~~~

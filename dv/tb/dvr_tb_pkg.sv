@@ -1562,8 +1562,13 @@ package dvr_tb_pkg;
       return null;
     endfunction
 
+    // The youngest instance of the tag. The testbench finishes a reader
+    // when its last response comes, three cycles after the block may have
+    // retired it, so two instances of a tag can be in flight here for a
+    // few cycles.
     function instr_c find_live(int tag);
-      foreach (inflight[i]) if (inflight[i].tag == tag && !inflight[i].killed) return inflight[i];
+      for (int i = inflight.size() - 1; i >= 0; i--)
+      if (inflight[i].tag == tag && !inflight[i].killed) return inflight[i];
       return null;
     endfunction
 
@@ -2564,12 +2569,17 @@ package dvr_tb_pkg;
       return 0;
     endfunction
 
+    // The instance of the tag that may be open, or else any instance.
     function instr_c named_by_oldest(int tag);
-      foreach (core.inflight[i]) if (core.inflight[i].tag == tag) return core.inflight[i];
-      foreach (core.buffered[i]) if (core.buffered[i].tag == tag) return core.buffered[i];
-      foreach (core.faulted[i]) if (core.faulted[i].tag == tag) return core.faulted[i];
-      if (now - core.tag_retired_at[tag] <= 5) return core.retired_ins[tag];
-      return null;
+      instr_c found[$];
+      for (int i = core.inflight.size() - 1; i >= 0; i--)
+      if (core.inflight[i].tag == tag) found.push_back(core.inflight[i]);
+      foreach (core.buffered[i]) if (core.buffered[i].tag == tag) found.push_back(core.buffered[i]);
+      foreach (core.faulted[i]) if (core.faulted[i].tag == tag) found.push_back(core.faulted[i]);
+      if (now - core.tag_retired_at[tag] <= 5 && core.retired_ins[tag] != null)
+        found.push_back(core.retired_ins[tag]);
+      foreach (found[i]) if (possibly_open(found[i])) return found[i];
+      return (found.size() != 0) ? found[0] : null;
     endfunction
 
     function void oldest_check();
@@ -2594,9 +2604,17 @@ package dvr_tb_pkg;
       if (!in_oldest_valid || faulted) return;
       if (named == null || !possibly_open(named))
         fail($sformatf(
-             "m_wr_oldest_tag %0d names no instruction with an open destination group%s",
+             "m_wr_oldest_tag %0d names no instruction with an open destination group%s%s",
              in_oldest_tag,
-             (first != null) ? $sformatf(", the oldest is tag %0d", first.tag) : ""
+             (first != null) ? $sformatf(", the oldest is tag %0d", first.tag) : "",
+             (named != null) ? $sformatf(
+                 ", it names %s issued at %0d, destination groups %0d..%0d closed at %p",
+                 named.text(),
+                 named.issue_cycle,
+                 named.dlo,
+                 named.dhi,
+                 named.closed
+             ) : ""
              ));
       else if (first != null && named.seq > first.seq)
         fail($sformatf(

@@ -516,29 +516,31 @@ module dvr_chain #(
   // Taken from the slots of the next cycle, the one being issued included,
   // but from this cycle's closed groups, so that no acceptance reaches the
   // flop. It moves past a slot one cycle after the slot's last acceptance.
-  reg [NSLOT-1:0] open_next;
-  reg oldest_valid_next;
-  reg [TAG_W-1:0] oldest_tag_next;
+  // The slot being issued is younger than every other, so it is named only
+  // when no other is open, which keeps the issue checks off the search.
+  wire [NSLOT-1:0] open_next = open & ~kill_free;
+  wire iss_open = iss_fire & iss_ok & s_iss_vd_en & (iss_vd_lo < iss_vd_hi);
+  reg open_found;
+  reg [TAG_W-1:0] open_tag;
   reg oldest_valid_reg;
   reg [TAG_W-1:0] oldest_tag_reg;
 
   always @* begin : p_oldest
     integer r;
     reg [TAG_W-1:0] probe;
-    open_next = open & ~kill_free;
-    if (iss_fire && iss_ok && s_iss_vd_en && (iss_vd_lo < iss_vd_hi)) begin
-      open_next[expected_reg] = 1'b1;
-    end
-    oldest_valid_next = 1'b0;
-    oldest_tag_next = {TAG_W{1'b0}};
+    open_found = 1'b0;
+    open_tag = {TAG_W{1'b0}};
     for (r = NSLOT - 1; r >= 0; r = r - 1) begin
       probe = head_reg + r[TAG_W-1:0];
       if (open_next[probe]) begin
-        oldest_valid_next = 1'b1;
-        oldest_tag_next = probe;
+        open_found = 1'b1;
+        open_tag = probe;
       end
     end
   end
+
+  wire oldest_valid_next = open_found | iss_open;
+  wire [TAG_W-1:0] oldest_tag_next = open_found ? open_tag : expected_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

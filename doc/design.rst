@@ -440,6 +440,67 @@ perf_drain      out   1                       a restore is written
 so a tag is never issued again while a save of its old instance can still
 land.
 
+Performance
+-----------
+
+Chained stream
+~~~~~~~~~~~~~~
+
+The chained stream (vle32, vfmacc.vv, vse32 at LMUL 8 and SEW 32, FMA
+latency 4, load returns 20 to 60 cycles after issue in random order) is
+measured by ``tb/chain_stream/large/1`` over 20,000 cycles after 3,000 of
+warm-up. The FMA takes read ports 0 to 2, one per operand, and each port
+reads its operand's groups in order. Ports 1 (loaded operand) and 2
+(accumulator) always have a read queued, so each requests in about 96% of
+the cycles, and the figure follows the stream's throughput of 64 groups per
+iteration. A stall that is not on the load path moves to another cycle of
+the same port and does not change the figure.
+
+The throughput is bound by the load port, which takes one return per cycle
+and 64 per iteration. It carried 16,256 returns in the 20,000 cycles (81%)
+at the second build below, which adds the write port stages, two transfer
+buffer entries kept for the oldest open load and saves in their write's bank
+cycle. The figure is the share of FMA requesting cycles granted, and the
+other columns count the ungranted ones by cause and the load offers refused.
+
+=====================================  =======  ==========  ===============  ========  =======
+build                                  granted  RAW loaded  RAW accumulator  conflict  refused
+=====================================  =======  ==========  ===============  ========  =======
+cross-lane request stage               85.6%    3,296       1,971            3,033     585
+write port stages, saves in the write  84.8%    3,582       2,275            2,865     760
+=====================================  =======  ==========  ===============  ========  =======
+
+We traced every ungranted requesting cycle of the second build.
+
+- RAW on the loaded operand (3,582 cycles). In 3,407 of them the return that
+  the FMA waits for is due at the load unit and its tag may enter the
+  transfer buffer, which has seven free entries in most of them, but the
+  unit offers another return. The unit picks at random among the ready
+  tags, so the next load's returns take about half of the port while the
+  FMA reads the oldest load's groups in order. 246 cycles are the path from
+  the handshake to the acceptance pulse, 22 the load latency. The cause is
+  the stream's return order, and the port cycles that the keep rule refuses
+  (below).
+- RAW on the accumulator (2,275 cycles). In 796 the previous FMA has not yet
+  read that group's operands, 669 of them waiting for its loaded operand. In
+  336 its result is still in the FMA's four cycles, and in 515 it entered
+  the write port stage in that cycle, which is the specified acceptance one
+  cycle after the handshake. In 628 the result waits in the FMA unit for
+  write port 0. We have not traced those to a rule.
+- Bank conflicts (2,865 cycles). 1,336 are lost to the store's port, whose
+  tag is older. The store and the next FMA's accumulator read v16 behind the
+  same FMA writes, so both turn eligible on one acceptance pulse. 1,529 are
+  lost between FMA ports, because port 0, whose operand is never written,
+  runs up to two FMAs ahead, or to the lower port number at equal age. None
+  is lost to a save. These follow from the age order and the bank map, and
+  they are not on the load path.
+- Load port refusals (760 offers, and part of 1,322 cycles in which a return
+  waits and none is offered). Every refusal in a 5,000-cycle trace was of a
+  tag with four or five free entries, all kept for older open instructions,
+  most of them FMAs that never use the load port. In one case (cycle
+  4,043) load tag 4 was refused with four free entries, two kept for the
+  oldest open FMA, one for an older load and one for an older FMA.
+
 Unit ports
 ----------
 

@@ -472,15 +472,15 @@ write port stages, saves in the write  84.8%    3,582       2,275            2,8
 
 We traced every ungranted requesting cycle of the second build.
 
-- RAW on the loaded operand (3,582 cycles). In 3,407 of them the return that
-  the FMA waits for is due at the load unit and its tag may enter the
+- RAW on the loaded operand (3,582 cycles). In 3,251 of them the return
+  that the FMA waits for is due at the load unit and its tag may enter the
   transfer buffer, which has seven free entries in most of them, but the
   unit offers another return. The unit picks at random among the ready
   tags, so the next load's returns take about half of the port while the
-  FMA reads the oldest load's groups in order. 246 cycles are the path from
-  the handshake to the acceptance pulse, 22 the load latency. The cause is
-  the stream's return order, and the port cycles that the keep rule refuses
-  (below).
+  FMA reads the oldest load's groups in order. In 156 the return is offered
+  in that cycle and in 90 it was taken in that or the previous cycle, which
+  is the path to the acceptance pulse. 22 are the load latency and 63 were
+  not classified. The cause is the stream's return order.
 - RAW on the accumulator (2,275 cycles). In 796 the previous FMA has not yet
   read that group's operands, 669 of them waiting for its loaded operand. In
   336 its result is still in the FMA's four cycles, and in 515 it entered
@@ -500,6 +500,17 @@ We traced every ungranted requesting cycle of the second build.
   most of them FMAs that never use the load port. In one case (cycle
   4,043) load tag 4 was refused with four free entries, two kept for the
   oldest open FMA, one for an older load and one for an older FMA.
+
+We tried a keep rule in which an open instruction other than the oldest
+keeps an entry only once it has taken a return into the buffer (design
+review finding T3). It raised the figure to 86.0% at seed 1 and from 84.7%
+to 86.3% at seed 2, and cut the refusals by a sixth to a quarter. The
+younger load then holds more entries behind WAW and WAR, and the load that
+the FMA waits for gets one entry in a two-cycle loop. Two variants that
+kept more for older loads did no better (85.6% and 85.2% at seed 1). The
+gain does not reach the target and would cost an interface change, so the
+rule stays as it is. The remaining loss is the stream's order of returns
+through a single load port.
 
 Unit ports
 ----------

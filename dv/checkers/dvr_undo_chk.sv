@@ -111,16 +111,18 @@ module dvr_undo_chk #(
   input logic [NSUB-1:0] out_valid_reg;
   input logic [NSUB*ENTRY_W-1:0] out_entry_reg;
 
-  function automatic logic [TAG_W-1:0] tag_of(int e);
-    return entry_tag_reg[e*TAG_W+:TAG_W];
+  // Every field comes in as an argument, since a function body called from
+  // an assertion reads its signals unsampled in one of the simulators.
+  function automatic logic [TAG_W-1:0] tag_of(logic [UNDO_DEPTH*TAG_W-1:0] tags, int e);
+    return tags[e*TAG_W+:TAG_W];
   endfunction
 
-  function automatic logic [GRP_W-1:0] group_of(int e);
-    return entry_group_reg[e*GRP_W+:GRP_W];
+  function automatic logic [GRP_W-1:0] group_of(logic [UNDO_DEPTH*GRP_W-1:0] groups, int e);
+    return groups[e*GRP_W+:GRP_W];
   endfunction
 
-  function automatic logic [TAG_W-1:0] rank_of(int e);
-    return entry_rank[e*TAG_W+:TAG_W];
+  function automatic logic [TAG_W-1:0] rank_of(logic [UNDO_DEPTH*TAG_W-1:0] ranks, int e);
+    return ranks[e*TAG_W+:TAG_W];
   endfunction
 
   // RESET
@@ -138,7 +140,7 @@ module dvr_undo_chk #(
   always_comb begin
     live_owned = 1'b1;
     for (int e = 0; e < UNDO_DEPTH; e++) begin
-      if (live_reg[e] && !open_reg[tag_of(e)]) live_owned = 1'b0;
+      if (live_reg[e] && !open_reg[tag_of(entry_tag_reg, e)]) live_owned = 1'b0;
     end
   end
 
@@ -190,21 +192,21 @@ module dvr_undo_chk #(
         for (int j = i + 1; j < SUB_DEPTH; j++) begin
           automatic int b = s * SUB_DEPTH + j;
           if (tag_of(
-                  a
+                  entry_tag_reg, a
               ) == tag_of(
-                  b
+                  entry_tag_reg, b
               ) && group_of(
-                  a
+                  entry_group_reg, a
               ) == group_of(
-                  b
+                  entry_group_reg, b
               ) && ((live_reg[a] && live_reg[b]) || (pend_reg[a] && pend_reg[b]))) begin
             twin = 1'b1;
           end
         end
         if (land_live[s] && live_reg[a] && tag_of(
-                a
+                entry_tag_reg, a
             ) == land_tag_reg[s*TAG_W+:TAG_W] && group_of(
-                a
+                entry_group_reg, a
             ) == land_group_reg[s*GRP_W+:GRP_W]) begin
           land_twin = 1'b1;
         end
@@ -331,7 +333,8 @@ module dvr_undo_chk #(
       for (int i = 0; i < SUB_DEPTH; i++) begin
         automatic int   e = s * SUB_DEPTH + i;
         automatic logic offered = out_valid_reg[s] && int'(out_entry_reg[s*ENTRY_W+:ENTRY_W]) == i;
-        if (drain_read[s] && pend_reg[e] && !offered && rank_of(e) > rank_of(picked)) begin
+        if (drain_read[s] && pend_reg[e] && !offered &&
+            rank_of(entry_rank, e) > rank_of(entry_rank, picked)) begin
           order_broken[s] = 1'b1;
         end
       end

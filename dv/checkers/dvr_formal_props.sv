@@ -9,6 +9,481 @@
 `define DVR_PROPS_OFF ($sampled(!rst_n))
 `endif
 
+module dvr_order_props #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    s_iss_valid,
+    s_iss_ready,
+    s_iss_vl,
+    s_iss_vstart,
+    s_iss_vm,
+    s_iss_src_en,
+    s_iss_src_reg,
+    s_iss_src_eew,
+    s_iss_src_xlane,
+    s_iss_src_elem0,
+    s_iss_vd_en,
+    s_iss_vd_reg,
+    s_iss_vd_eew,
+    s_iss_vd_elem0,
+    s_cmt_valid,
+    s_cmt_tag,
+    kill_valid,
+    kill_tag,
+    kill_set,
+    err_valid,
+    rd_req,
+    rd_grant,
+    rd_tag,
+    rd_opnd,
+    rd_group,
+    wr_req,
+    wr_accept,
+    wr_tag,
+    wr_group,
+    wr_last,
+    tb_leave,
+    tb_tag,
+    tb_group,
+    tb_last,
+    retire,
+    watch_word,
+    watch_tag,
+    watch_opnd,
+    expected_q,
+    inflight_q,
+    committed_q,
+    writes,
+    closed,
+    op_en,
+    op_next_q,
+    op_hi_q,
+    iss_fire,
+    wr_take,
+    wr_hit,
+    wr_bank_model,
+    tb_hit,
+    tb_bank_model,
+    hit_count,
+    watch_bank,
+    watch_row
+);
+  `include "dvr_defs.vh"
+
+  localparam integer CODE_W = 3;
+  localparam integer ISS_SRCS = 3;
+  localparam integer PTR_W = GRP_W + 1;
+  localparam integer WPR_W = (WPR > 1) ? $clog2(WPR) : 0;
+  localparam integer BANK_LOG = $clog2(BANKS);
+  localparam integer SKEW_SHIFT = (BANK_LOG > WPR_W) ? BANK_LOG - WPR_W : 0;
+  localparam integer LOG_DLEN = $clog2(DLEN);
+  localparam integer FULL_W = REG_W + WPR_W + PTR_W + 1;  // word address without wrap
+  localparam integer CNT_W = 4;
+
+  input logic clk;
+  input logic rst_n;
+  input logic s_iss_valid;
+  input logic s_iss_ready;
+  input logic [VL_W-1:0] s_iss_vl;
+  input logic [VL_W-1:0] s_iss_vstart;
+  input logic s_iss_vm;
+  input logic [ISS_SRCS-1:0] s_iss_src_en;
+  input logic [ISS_SRCS*REG_W-1:0] s_iss_src_reg;
+  input logic [ISS_SRCS*CODE_W-1:0] s_iss_src_eew;
+  input logic [ISS_SRCS-1:0] s_iss_src_xlane;
+  input logic [ISS_SRCS-1:0] s_iss_src_elem0;
+  input logic s_iss_vd_en;
+  input logic [REG_W-1:0] s_iss_vd_reg;
+  input logic [CODE_W-1:0] s_iss_vd_eew;
+  input logic s_iss_vd_elem0;
+  input logic s_cmt_valid;
+  input logic [TAG_W-1:0] s_cmt_tag;
+  input logic kill_valid;  // accepted kill, one cycle after its handshake
+  input logic [TAG_W-1:0] kill_tag;
+  input logic [NSLOT-1:0] kill_set;
+  input logic [NSRC-1:0] err_valid;
+  input logic [NR-1:0] rd_req;
+  input logic [NR-1:0] rd_grant;
+  input logic [NR*TAG_W-1:0] rd_tag;
+  input logic [NR*OPND_W-1:0] rd_opnd;
+  input logic [NR*GRP_W-1:0] rd_group;
+  input logic [NW-1:0] wr_req;
+  input logic [NW-1:0] wr_accept;
+  input logic [NW*TAG_W-1:0] wr_tag;
+  input logic [NW*GRP_W-1:0] wr_group;
+  input logic [NW-1:0] wr_last;
+  input logic [TB_DEPTH-1:0] tb_leave;
+  input logic [TB_DEPTH*TAG_W-1:0] tb_tag;
+  input logic [TB_DEPTH*GRP_W-1:0] tb_group;
+  input logic [TB_DEPTH-1:0] tb_last;
+  input logic [NSLOT-1:0] retire;  // slots the scoreboard frees now
+  input logic [WORD_W-1:0] watch_word;
+  input logic [TAG_W-1:0] watch_tag;
+  input logic [OPND_W-1:0] watch_opnd;
+
+  // SHADOW, FOR THE LANE PROPERTIES
+  output logic [TAG_W-1:0] expected_q;
+  output logic [NSLOT-1:0] inflight_q;
+  output logic [NSLOT-1:0] committed_q;
+  output logic [NSLOT-1:0] writes;
+  output logic [NSLOT-1:0] closed;
+  output logic op_en;
+  output logic [PTR_W-1:0] op_next_q;
+  output logic [PTR_W-1:0] op_hi_q;
+  output logic iss_fire;
+  output logic [NW-1:0] wr_take;
+  output logic [NW-1:0] wr_hit;
+  output logic [NW*BANK_W-1:0] wr_bank_model;
+  output logic [TB_DEPTH-1:0] tb_hit;
+  output logic [TB_DEPTH*BANK_W-1:0] tb_bank_model;
+  output logic [CNT_W-1:0] hit_count;
+  output logic [BANK_W-1:0] watch_bank;
+  output logic [ROW_W-1:0] watch_row;
+
+  // MODEL FUNCTIONS
+  // Body ranges and the bank map are worked out from the specification,
+  // without the units that compute them in the design.
+  function automatic integer eew_log(input logic [CODE_W-1:0] eew);
+    eew_log = (eew == EEW_1) ? 0 : 3 + int'(eew[1:0]);
+  endfunction
+
+  function automatic integer body_lo(input logic [VL_W-1:0] vl, input logic [VL_W-1:0] vstart,
+                                     input logic [CODE_W-1:0] eew, input logic elem0);
+    if (elem0 || vstart >= vl) begin
+      body_lo = 0;
+    end else begin
+      body_lo = (int'(vstart) << eew_log(eew)) >> LOG_DLEN;
+    end
+  endfunction
+
+  function automatic integer body_hi(input logic [VL_W-1:0] vl, input logic [VL_W-1:0] vstart,
+                                     input logic [CODE_W-1:0] eew, input logic elem0,
+                                     input logic is_dest);
+    if (elem0) begin
+      body_hi = (!is_dest || vstart < vl) ? 1 : 0;
+    end else if (vstart >= vl) begin
+      body_hi = 0;
+    end else begin
+      body_hi = ((int'(vl) << eew_log(eew)) + DLEN - 1) >> LOG_DLEN;
+    end
+  endfunction
+
+  function automatic logic [BANK_W-1:0] map_bank(input logic [WORD_W-1:0] word);
+    logic [ REG_W-1:0] holder;
+    logic [BANK_W-1:0] skew;
+    holder = REG_W'(word >> WPR_W) >> SKEW_SHIFT;
+    skew   = '0;
+    for (int d = 0; d < REG_W; d += BANK_LOG) begin
+      skew = skew + BANK_W'(holder >> d);
+    end
+    map_bank = BANK_W'(word) + skew;
+  endfunction
+
+  function automatic logic [FULL_W-1:0] full_word(input logic [REG_W-1:0] base,
+                                                  input logic [GRP_W-1:0] group);
+    full_word = (FULL_W'(base) << WPR_W) + FULL_W'(group);
+  endfunction
+
+  // Any bank write that is not the watched word's row counts for nothing
+  logic [FULL_W-1:0] watch_full;
+
+  assign watch_bank = map_bank(watch_word);
+  assign watch_row  = ROW_W'(watch_word >> BANK_LOG);
+  assign watch_full = FULL_W'(watch_word);
+
+  // SHADOW STATE
+  logic [NSLOT-1:0] writes_q;  // destination body holds the watched word
+  logic [NSLOT-1:0] closed_q;  // watched word closed, or never written
+  logic [NSLOT-1:0] accepted_q;  // a write of the watched word accepted
+  logic [REG_W-1:0] vd_reg_q[NSLOT];
+  logic check_q;  // issue of the last cycle, its error shows now
+  logic [TAG_W-1:0] check_tag_q;
+  logic op_en_q;  // watched operand read through the read ports
+  logic [REG_W-1:0] op_base_q;
+
+  // Age from the issue order, oldest first. The issue count is passed in,
+  // since a function body called from an assertion reads its signals
+  // unsampled in one of the simulators.
+  function automatic logic [TAG_W-1:0] age_of(input logic [TAG_W-1:0] expected,
+                                              input logic [TAG_W-1:0] tag);
+    age_of = expected - TAG_W'(1) - tag;
+  endfunction
+
+  function automatic logic older(input logic [TAG_W-1:0] expected,
+                                 input logic [TAG_W-1:0] first,
+                                 input logic [TAG_W-1:0] second);
+    older = age_of(expected, first) > age_of(expected, second);
+  endfunction
+
+  // ISSUE
+  logic issue_bad;
+  logic iss_writes;
+  logic iss_op_en;
+  logic [REG_W-1:0] iss_op_base;
+  integer iss_op_lo;
+  integer iss_op_hi;
+
+  assign iss_fire  = s_iss_valid && s_iss_ready;
+  assign issue_bad = check_q && err_valid[SRC_ISSUE];
+
+  always_comb begin
+    integer lo;
+    integer hi;
+    integer offset;
+    lo = body_lo(s_iss_vl, s_iss_vstart, s_iss_vd_eew, s_iss_vd_elem0);
+    hi = body_hi(s_iss_vl, s_iss_vstart, s_iss_vd_eew, s_iss_vd_elem0, 1'b1);
+    offset = int'(watch_word) - (int'(s_iss_vd_reg) << WPR_W);
+    iss_writes = s_iss_vd_en && offset >= lo && offset < hi;
+
+    if (watch_opnd == OPND_MASK) begin
+      iss_op_en   = !s_iss_vm;
+      iss_op_base = '0;
+      iss_op_lo   = body_lo(s_iss_vl, s_iss_vstart, EEW_1, 1'b0);
+      iss_op_hi   = body_hi(s_iss_vl, s_iss_vstart, EEW_1, 1'b0, 1'b0);
+    end else begin
+      iss_op_en = s_iss_src_en[watch_opnd] && !s_iss_src_xlane[watch_opnd];
+      iss_op_base = s_iss_src_reg[watch_opnd*REG_W+:REG_W];
+      iss_op_lo = body_lo(
+        s_iss_vl,
+        s_iss_vstart,
+        s_iss_src_eew[watch_opnd*CODE_W+:CODE_W],
+        s_iss_src_elem0[watch_opnd]
+      );
+      iss_op_hi = body_hi(
+        s_iss_vl,
+        s_iss_vstart,
+        s_iss_src_eew[watch_opnd*CODE_W+:CODE_W],
+        s_iss_src_elem0[watch_opnd],
+        1'b0
+      );
+    end
+  end
+
+  // A refused issue is known one cycle late, from its error report
+  always_comb begin
+    writes = writes_q;
+    closed = closed_q;
+    op_en  = op_en_q;
+    if (issue_bad) begin
+      writes[check_tag_q] = 1'b0;
+      closed[check_tag_q] = 1'b1;
+      if (check_tag_q == watch_tag) begin
+        op_en = 1'b0;
+      end
+    end
+  end
+
+  // WRITES ACCEPTED INTO THE BANK QUEUES
+  logic [NSLOT-1:0] accept_now;
+  logic [NSLOT-1:0] close_now;
+
+  always_comb begin
+    logic [ TAG_W-1:0] tag;
+    logic [FULL_W-1:0] full;
+    accept_now = '0;
+    close_now  = '0;
+    hit_count  = '0;
+    for (int p = 0; p < NW; p++) begin
+      tag = wr_tag[p*TAG_W+:TAG_W];
+      full = full_word(vd_reg_q[tag], wr_group[p*GRP_W+:GRP_W]);
+      wr_take[p] = wr_req[p] && wr_accept[p];
+      wr_hit[p] = wr_take[p] && full == watch_full;
+      wr_bank_model[p*BANK_W+:BANK_W] = map_bank(WORD_W'(full));
+      if (wr_hit[p]) begin
+        accept_now[tag] = 1'b1;
+        close_now[tag] = close_now[tag] | wr_last[p];
+        hit_count = hit_count + 1'b1;
+      end
+    end
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      tag = tb_tag[e*TAG_W+:TAG_W];
+      full = full_word(vd_reg_q[tag], tb_group[e*GRP_W+:GRP_W]);
+      tb_hit[e] = tb_leave[e] && full == watch_full;
+      tb_bank_model[e*BANK_W+:BANK_W] = map_bank(WORD_W'(full));
+      if (tb_hit[e]) begin
+        accept_now[tag] = 1'b1;
+        close_now[tag] = close_now[tag] | tb_last[e];
+        hit_count = hit_count + 1'b1;
+      end
+    end
+  end
+
+  // READS GRANTED
+  logic [NR-1:0] rd_take;
+  logic [NR-1:0] rd_watch;
+  logic [NR-1:0] rd_watch_hit;
+  logic [NR-1:0] rd_watch_order;
+
+  always_comb begin
+    logic [GRP_W-1:0] group;
+    for (int p = 0; p < NR; p++) begin
+      group = rd_group[p*GRP_W+:GRP_W];
+      rd_take[p] = rd_req[p] && rd_grant[p];
+      rd_watch[p] = rd_take[p] && rd_tag[p*TAG_W+:TAG_W] == watch_tag &&
+          rd_opnd[p*OPND_W+:OPND_W] == watch_opnd;
+      rd_watch_hit[p] = rd_watch[p] && full_word(op_base_q, group) == watch_full;
+      rd_watch_order[p] = op_en && PTR_W'(group) == op_next_q && PTR_W'(group) < op_hi_q;
+    end
+  end
+
+  // HAZARD VIOLATIONS
+  logic read_raw_bad;
+  logic read_war_bad;
+  logic write_waw_bad;
+  logic write_war_bad;
+  logic write_open_bad;
+  logic op_pending;
+
+  always_comb begin
+    logic [FULL_W-1:0] offset;
+    offset = watch_full - full_word(op_base_q, '0);
+    op_pending = inflight_q[watch_tag] && op_en && op_base_q <= REG_W'(watch_word >> WPR_W) &&
+        PTR_W'(offset) >= op_next_q && PTR_W'(offset) < op_hi_q && offset < FULL_W'(NGRP);
+
+    read_raw_bad = 1'b0;
+    read_war_bad = 1'b0;
+    if (|rd_watch_hit) begin
+      for (int s = 0; s < NSLOT; s++) begin
+        if (inflight_q[s] && older(expected_q, TAG_W'(s), watch_tag) && writes[s] && !closed[s]) begin
+          read_raw_bad = 1'b1;
+        end
+        if (inflight_q[s] && older(expected_q, watch_tag, TAG_W'(s)) && (accepted_q[s] || accept_now[s])) begin
+          read_war_bad = 1'b1;
+        end
+      end
+    end
+
+    write_waw_bad  = 1'b0;
+    write_war_bad  = 1'b0;
+    write_open_bad = 1'b0;
+    for (int a = 0; a < NSLOT; a++) begin
+      if (accept_now[a]) begin
+        for (int s = 0; s < NSLOT; s++) begin
+          if (inflight_q[s] && older(expected_q, TAG_W'(s), TAG_W'(a)) && writes[s] && !closed[s]) begin
+            write_waw_bad = 1'b1;
+          end
+        end
+        if (op_pending && older(expected_q, watch_tag, TAG_W'(a))) begin
+          write_war_bad = 1'b1;
+        end
+        if (!writes[a] || closed[a]) begin
+          write_open_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // COMMIT MODEL
+  logic commit_ok;
+
+  always_comb begin
+    commit_ok = s_cmt_valid && inflight_q[s_cmt_tag] && !committed_q[s_cmt_tag];
+    for (int s = 0; s < NSLOT; s++) begin
+      if (inflight_q[s] && !committed_q[s] && older(expected_q, TAG_W'(s), s_cmt_tag)) begin
+        commit_ok = 1'b0;
+      end
+    end
+  end
+
+
+  // SHADOW UPDATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expected_q <= '0;
+      inflight_q <= '0;
+      committed_q <= '0;
+      writes_q <= '0;
+      closed_q <= '1;
+      accepted_q <= '0;
+      check_q <= 1'b0;
+      op_en_q <= 1'b0;
+    end else begin
+      inflight_q <= inflight_q & ~retire;
+      if (commit_ok) begin
+        committed_q[s_cmt_tag] <= 1'b1;
+      end
+      writes_q   <= writes;
+      closed_q   <= closed | close_now;
+      accepted_q <= accepted_q | accept_now;
+      op_en_q    <= op_en;
+      check_q    <= iss_fire;
+      if (iss_fire) begin
+        expected_q <= expected_q + 1'b1;
+        check_tag_q <= expected_q;
+        inflight_q[expected_q] <= 1'b1;
+        committed_q[expected_q] <= 1'b0;
+        writes_q[expected_q] <= iss_writes;
+        closed_q[expected_q] <= !iss_writes;
+        accepted_q[expected_q] <= 1'b0;
+        vd_reg_q[expected_q] <= s_iss_vd_reg;
+        if (expected_q == watch_tag) begin
+          op_en_q   <= iss_op_en;
+          op_base_q <= iss_op_base;
+          op_next_q <= PTR_W'(iss_op_lo);
+          op_hi_q   <= PTR_W'(iss_op_hi);
+        end
+      end
+      if (|rd_watch) begin
+        op_next_q <= op_next_q + 1'b1;
+      end
+
+      // The scoreboard frees the killed slots at the handshake, and the
+      // shadow follows when the kill reaches the lanes. No issue is taken
+      // in that cycle.
+      if (kill_valid) begin
+        inflight_q <= inflight_q & ~retire & ~kill_set;
+        expected_q <= kill_tag;
+      end
+    end
+  end
+
+  // HAZARDS
+  a_read_raw :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !read_raw_bad);
+  a_read_war :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !read_war_bad);
+  a_write_waw :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !write_waw_bad);
+  a_write_war :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !write_war_bad);
+  a_write_open :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !write_open_bad);
+
+  // READ ORDER
+  a_read_order :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF (rd_watch & ~rd_watch_order) == '0);
+  a_read_once :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF (rd_watch & (rd_watch - 1'b1)) == '0);
+  a_issue_free_slot :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !iss_fire || !inflight_q[expected_q]);
+
+  // REACHED EVENTS
+  logic read_after_writer;
+
+  always_comb begin
+    read_after_writer = 1'b0;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (|rd_watch_hit && inflight_q[s] && older(expected_q, TAG_W'(s), watch_tag) && writes[s]) begin
+        read_after_writer = 1'b1;
+      end
+    end
+  end
+
+  c_read_after_writer :
+  cover property (@(posedge clk) disable iff `DVR_PROPS_OFF read_after_writer);
+
+endmodule
+
+
 module dvr_formal_props #(
     parameter integer VLEN = 256,
     parameter integer LANES = 2,
@@ -75,7 +550,6 @@ module dvr_formal_props #(
   localparam integer WPR_W = (WPR > 1) ? $clog2(WPR) : 0;
   localparam integer BANK_LOG = $clog2(BANKS);
   localparam integer SKEW_SHIFT = (BANK_LOG > WPR_W) ? BANK_LOG - WPR_W : 0;
-  localparam integer LOG_DLEN = $clog2(DLEN);
   localparam integer FULL_W = REG_W + WPR_W + PTR_W + 1;  // word address without wrap
   localparam integer CNT_W = 4;
   localparam integer WAIT_W = 4;
@@ -192,262 +666,98 @@ module dvr_formal_props #(
   end
 `endif
 
-  // MODEL FUNCTIONS
-  // Body ranges and the bank map are worked out from the specification,
-  // without the units that compute them in the design.
-  function automatic integer eew_log(input logic [CODE_W-1:0] eew);
-    eew_log = (eew == EEW_1) ? 0 : 3 + int'(eew[1:0]);
-  endfunction
 
-  function automatic integer body_lo(input logic [VL_W-1:0] vl, input logic [VL_W-1:0] vstart,
-                                     input logic [CODE_W-1:0] eew, input logic elem0);
-    if (elem0 || vstart >= vl) begin
-      body_lo = 0;
-    end else begin
-      body_lo = (int'(vstart) << eew_log(eew)) >> LOG_DLEN;
-    end
-  endfunction
-
-  function automatic integer body_hi(input logic [VL_W-1:0] vl, input logic [VL_W-1:0] vstart,
-                                     input logic [CODE_W-1:0] eew, input logic elem0,
-                                     input logic is_dest);
-    if (elem0) begin
-      body_hi = (!is_dest || vstart < vl) ? 1 : 0;
-    end else if (vstart >= vl) begin
-      body_hi = 0;
-    end else begin
-      body_hi = ((int'(vl) << eew_log(eew)) + DLEN - 1) >> LOG_DLEN;
-    end
-  endfunction
-
-  function automatic logic [BANK_W-1:0] map_bank(input logic [WORD_W-1:0] word);
-    logic [ REG_W-1:0] holder;
-    logic [BANK_W-1:0] skew;
-    holder = REG_W'(word >> WPR_W) >> SKEW_SHIFT;
-    skew   = '0;
-    for (int d = 0; d < REG_W; d += BANK_LOG) begin
-      skew = skew + BANK_W'(holder >> d);
-    end
-    map_bank = BANK_W'(word) + skew;
-  endfunction
-
-  function automatic logic [FULL_W-1:0] full_word(input logic [REG_W-1:0] base,
-                                                  input logic [GRP_W-1:0] group);
-    full_word = (FULL_W'(base) << WPR_W) + FULL_W'(group);
-  endfunction
-
-  // Any bank write that is not the watched word's row counts for nothing
-  logic [BANK_W-1:0] watch_bank;
-  logic [ ROW_W-1:0] watch_row;
-  logic [FULL_W-1:0] watch_full;
-
-  assign watch_bank = map_bank(watch_word);
-  assign watch_row  = ROW_W'(watch_word >> BANK_LOG);
-  assign watch_full = FULL_W'(watch_word);
-
-  // SHADOW STATE
+  // SLOTS, HAZARDS AND READ ORDER
   logic [TAG_W-1:0] expected_q;
   logic [NSLOT-1:0] inflight_q;
   logic [NSLOT-1:0] committed_q;
-  logic [NSLOT-1:0] writes_q;  // destination body holds the watched word
-  logic [NSLOT-1:0] closed_q;  // watched word closed, or never written
-  logic [NSLOT-1:0] accepted_q;  // a write of the watched word accepted
-  logic [REG_W-1:0] vd_reg_q[NSLOT];
-  logic check_q;  // issue of the last cycle, its error shows now
-  logic [TAG_W-1:0] check_tag_q;
-  logic op_en_q;  // watched operand read through the read ports
-  logic [REG_W-1:0] op_base_q;
-  logic [PTR_W-1:0] op_next_q;
-  logic [PTR_W-1:0] op_hi_q;
-
-  // Age from the issue order, oldest first
-  function automatic logic [TAG_W-1:0] age_of(input logic [TAG_W-1:0] tag);
-    age_of = expected_q - TAG_W'(1) - tag;
-  endfunction
-
-  function automatic logic older(input logic [TAG_W-1:0] first, input logic [TAG_W-1:0] second);
-    older = age_of(first) > age_of(second);
-  endfunction
-
-  // ISSUE
-  logic iss_fire;
-  logic issue_bad;
   logic [NSLOT-1:0] writes;
   logic [NSLOT-1:0] closed;
   logic op_en;
-  logic iss_writes;
-  logic iss_op_en;
-  logic [REG_W-1:0] iss_op_base;
-  integer iss_op_lo;
-  integer iss_op_hi;
-
-  assign iss_fire  = s_iss_valid && s_iss_ready;
-  assign issue_bad = check_q && m_err_valid[SRC_ISSUE];
-
-  always_comb begin
-    integer lo;
-    integer hi;
-    integer offset;
-    lo = body_lo(s_iss_vl, s_iss_vstart, s_iss_vd_eew, s_iss_vd_elem0);
-    hi = body_hi(s_iss_vl, s_iss_vstart, s_iss_vd_eew, s_iss_vd_elem0, 1'b1);
-    offset = int'(watch_word) - (int'(s_iss_vd_reg) << WPR_W);
-    iss_writes = s_iss_vd_en && offset >= lo && offset < hi;
-
-    if (watch_opnd == OPND_MASK) begin
-      iss_op_en   = !s_iss_vm;
-      iss_op_base = '0;
-      iss_op_lo   = body_lo(s_iss_vl, s_iss_vstart, EEW_1, 1'b0);
-      iss_op_hi   = body_hi(s_iss_vl, s_iss_vstart, EEW_1, 1'b0, 1'b0);
-    end else begin
-      iss_op_en = s_iss_src_en[watch_opnd] && !s_iss_src_xlane[watch_opnd];
-      iss_op_base = s_iss_src_reg[watch_opnd*REG_W+:REG_W];
-      iss_op_lo = body_lo(
-        s_iss_vl,
-        s_iss_vstart,
-        s_iss_src_eew[watch_opnd*CODE_W+:CODE_W],
-        s_iss_src_elem0[watch_opnd]
-      );
-      iss_op_hi = body_hi(
-        s_iss_vl,
-        s_iss_vstart,
-        s_iss_src_eew[watch_opnd*CODE_W+:CODE_W],
-        s_iss_src_elem0[watch_opnd],
-        1'b0
-      );
-    end
-  end
-
-  // A refused issue is known one cycle late, from its error report
-  always_comb begin
-    writes = writes_q;
-    closed = closed_q;
-    op_en  = op_en_q;
-    if (issue_bad) begin
-      writes[check_tag_q] = 1'b0;
-      closed[check_tag_q] = 1'b1;
-      if (check_tag_q == watch_tag) begin
-        op_en = 1'b0;
-      end
-    end
-  end
-
-  // WRITES ACCEPTED INTO THE BANK QUEUES
+  logic [PTR_W-1:0] op_next_q;
+  logic [PTR_W-1:0] op_hi_q;
+  logic iss_fire;
   logic [NW-1:0] wr_take;
   logic [NW-1:0] wr_hit;
   logic [NW*BANK_W-1:0] wr_bank_model;
   logic [TB_DEPTH-1:0] tb_hit;
   logic [TB_DEPTH*BANK_W-1:0] tb_bank_model;
-  logic [NSLOT-1:0] accept_now;
-  logic [NSLOT-1:0] close_now;
   logic [CNT_W-1:0] hit_count;
+  logic [BANK_W-1:0] watch_bank;
+  logic [ROW_W-1:0] watch_row;
 
-  always_comb begin
-    logic [ TAG_W-1:0] tag;
-    logic [FULL_W-1:0] full;
-    accept_now = '0;
-    close_now  = '0;
-    hit_count  = '0;
-    for (int p = 0; p < NW; p++) begin
-      tag = s_wr_tag[p*TAG_W+:TAG_W];
-      full = full_word(vd_reg_q[tag], s_wr_group[p*GRP_W+:GRP_W]);
-      wr_take[p] = wr_req[p] && wr_accept[p];
-      wr_hit[p] = wr_take[p] && full == watch_full;
-      wr_bank_model[p*BANK_W+:BANK_W] = map_bank(WORD_W'(full));
-      if (wr_hit[p]) begin
-        accept_now[tag] = 1'b1;
-        close_now[tag] = close_now[tag] | s_wr_last[p];
-        hit_count = hit_count + 1'b1;
-      end
-    end
-    for (int e = 0; e < TB_DEPTH; e++) begin
-      tag = tb_tag[e*TAG_W+:TAG_W];
-      full = full_word(vd_reg_q[tag], tb_group[e*GRP_W+:GRP_W]);
-      tb_hit[e] = tb_leave[e] && full == watch_full;
-      tb_bank_model[e*BANK_W+:BANK_W] = map_bank(WORD_W'(full));
-      if (tb_hit[e]) begin
-        accept_now[tag] = 1'b1;
-        close_now[tag] = close_now[tag] | tb_last[e];
-        hit_count = hit_count + 1'b1;
-      end
-    end
-  end
+  dvr_order_props #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_iss_valid(s_iss_valid),
+      .s_iss_ready(s_iss_ready),
+      .s_iss_vl(s_iss_vl),
+      .s_iss_vstart(s_iss_vstart),
+      .s_iss_vm(s_iss_vm),
+      .s_iss_src_en(s_iss_src_en),
+      .s_iss_src_reg(s_iss_src_reg),
+      .s_iss_src_eew(s_iss_src_eew),
+      .s_iss_src_xlane(s_iss_src_xlane),
+      .s_iss_src_elem0(s_iss_src_elem0),
+      .s_iss_vd_en(s_iss_vd_en),
+      .s_iss_vd_reg(s_iss_vd_reg),
+      .s_iss_vd_eew(s_iss_vd_eew),
+      .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_cmt_valid(s_cmt_valid),
+      .s_cmt_tag(s_cmt_tag),
+      .kill_valid(kill_valid),
+      .kill_tag(kill_tag),
+      .kill_set(kill_set),
+      .err_valid(m_err_valid),
+      .rd_req(rd_req),
+      .rd_grant(s_rd_ready),
+      .rd_tag(s_rd_tag),
+      .rd_opnd(s_rd_opnd),
+      .rd_group(s_rd_group),
+      .wr_req(wr_req),
+      .wr_accept(wr_accept),
+      .wr_tag(s_wr_tag),
+      .wr_group(s_wr_group),
+      .wr_last(s_wr_last),
+      .tb_leave(tb_leave),
+      .tb_tag(tb_tag),
+      .tb_group(tb_group),
+      .tb_last(tb_last),
+      .retire(retire),
+      .watch_word(watch_word),
+      .watch_tag(watch_tag),
+      .watch_opnd(watch_opnd),
+      .expected_q(expected_q),
+      .inflight_q(inflight_q),
+      .committed_q(committed_q),
+      .writes(writes),
+      .closed(closed),
+      .op_en(op_en),
+      .op_next_q(op_next_q),
+      .op_hi_q(op_hi_q),
+      .iss_fire(iss_fire),
+      .wr_take(wr_take),
+      .wr_hit(wr_hit),
+      .wr_bank_model(wr_bank_model),
+      .tb_hit(tb_hit),
+      .tb_bank_model(tb_bank_model),
+      .hit_count(hit_count),
+      .watch_bank(watch_bank),
+      .watch_row(watch_row)
+  );
 
-  // READS GRANTED
   logic [NR-1:0] rd_take;
-  logic [NR-1:0] rd_watch;
-  logic [NR-1:0] rd_watch_hit;
-  logic [NR-1:0] rd_watch_order;
 
-  always_comb begin
-    logic [GRP_W-1:0] group;
-    for (int p = 0; p < NR; p++) begin
-      group = s_rd_group[p*GRP_W+:GRP_W];
-      rd_take[p] = rd_req[p] && s_rd_ready[p];
-      rd_watch[p] = rd_take[p] && s_rd_tag[p*TAG_W+:TAG_W] == watch_tag &&
-          s_rd_opnd[p*OPND_W+:OPND_W] == watch_opnd;
-      rd_watch_hit[p] = rd_watch[p] && full_word(op_base_q, group) == watch_full;
-      rd_watch_order[p] = op_en && PTR_W'(group) == op_next_q && PTR_W'(group) < op_hi_q;
-    end
-  end
-
-  // HAZARD VIOLATIONS
-  logic read_raw_bad;
-  logic read_war_bad;
-  logic write_waw_bad;
-  logic write_war_bad;
-  logic write_open_bad;
-  logic op_pending;
-
-  always_comb begin
-    logic [FULL_W-1:0] offset;
-    offset = watch_full - full_word(op_base_q, '0);
-    op_pending = inflight_q[watch_tag] && op_en && op_base_q <= REG_W'(watch_word >> WPR_W) &&
-        PTR_W'(offset) >= op_next_q && PTR_W'(offset) < op_hi_q && offset < FULL_W'(NGRP);
-
-    read_raw_bad = 1'b0;
-    read_war_bad = 1'b0;
-    if (|rd_watch_hit) begin
-      for (int s = 0; s < NSLOT; s++) begin
-        if (inflight_q[s] && older(TAG_W'(s), watch_tag) && writes[s] && !closed[s]) begin
-          read_raw_bad = 1'b1;
-        end
-        if (inflight_q[s] && older(watch_tag, TAG_W'(s)) && (accepted_q[s] || accept_now[s])) begin
-          read_war_bad = 1'b1;
-        end
-      end
-    end
-
-    write_waw_bad  = 1'b0;
-    write_war_bad  = 1'b0;
-    write_open_bad = 1'b0;
-    for (int a = 0; a < NSLOT; a++) begin
-      if (accept_now[a]) begin
-        for (int s = 0; s < NSLOT; s++) begin
-          if (inflight_q[s] && older(TAG_W'(s), TAG_W'(a)) && writes[s] && !closed[s]) begin
-            write_waw_bad = 1'b1;
-          end
-        end
-        if (op_pending && older(watch_tag, TAG_W'(a))) begin
-          write_war_bad = 1'b1;
-        end
-        if (!writes[a] || closed[a]) begin
-          write_open_bad = 1'b1;
-        end
-      end
-    end
-  end
-
-  // COMMIT MODEL
-  logic commit_ok;
-
-  always_comb begin
-    commit_ok = s_cmt_valid && inflight_q[s_cmt_tag] && !committed_q[s_cmt_tag];
-    for (int s = 0; s < NSLOT; s++) begin
-      if (inflight_q[s] && !committed_q[s] && older(TAG_W'(s), s_cmt_tag)) begin
-        commit_ok = 1'b0;
-      end
-    end
-  end
+  assign rd_take = rd_req & s_rd_ready;
 
   // WATCHED QUEUE WRITE
   // One write of the watched word is picked at random when it is accepted.
@@ -563,14 +873,6 @@ module dvr_formal_props #(
   // SHADOW UPDATE
   always @(posedge clk) begin
     if (!rst_n) begin
-      expected_q <= '0;
-      inflight_q <= '0;
-      committed_q <= '0;
-      writes_q <= '0;
-      closed_q <= '1;
-      accepted_q <= '0;
-      check_q <= 1'b0;
-      op_en_q <= 1'b0;
       queued_q <= '0;
       write_valid_q <= 1'b0;
       killed_q <= 1'b0;
@@ -584,44 +886,6 @@ module dvr_formal_props #(
       drop_d3_q <= '0;
       wait_q <= '0;
     end else begin
-      // Slots
-      inflight_q <= inflight_q & ~retire;
-      if (commit_ok) begin
-        committed_q[s_cmt_tag] <= 1'b1;
-      end
-      writes_q   <= writes;
-      closed_q   <= closed | close_now;
-      accepted_q <= accepted_q | accept_now;
-      op_en_q    <= op_en;
-      check_q    <= iss_fire;
-      if (iss_fire) begin
-        expected_q <= expected_q + 1'b1;
-        check_tag_q <= expected_q;
-        inflight_q[expected_q] <= 1'b1;
-        committed_q[expected_q] <= 1'b0;
-        writes_q[expected_q] <= iss_writes;
-        closed_q[expected_q] <= !iss_writes;
-        accepted_q[expected_q] <= 1'b0;
-        vd_reg_q[expected_q] <= s_iss_vd_reg;
-        if (expected_q == watch_tag) begin
-          op_en_q   <= iss_op_en;
-          op_base_q <= iss_op_base;
-          op_next_q <= PTR_W'(iss_op_lo);
-          op_hi_q   <= PTR_W'(iss_op_hi);
-        end
-      end
-      if (|rd_watch) begin
-        op_next_q <= op_next_q + 1'b1;
-      end
-
-      // The scoreboard frees the killed slots at the handshake, and the
-      // shadow follows when the kill reaches the lanes. No issue is taken
-      // in that cycle.
-      if (kill_valid) begin
-        inflight_q  <= inflight_q & ~retire & ~kill_set;
-        expected_q  <= kill_tag;
-      end
-
       // Watched queue write
       queued_q <= queued_q + hit_count - CNT_W'(bank_hit);
       if (write_pick) begin
@@ -719,23 +983,7 @@ module dvr_formal_props #(
     end
   end
 
-  // HAZARDS
-  a_read_raw :
-  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !read_raw_bad);
-  a_read_war :
-  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !read_war_bad);
-  a_write_waw :
-  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !write_waw_bad);
-  a_write_war :
-  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !write_war_bad);
-  a_write_open :
-  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !write_open_bad);
-
-  // ORDER AND DELIVERY
-  a_read_order :
-  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF (rd_watch & ~rd_watch_order) == '0);
-  a_read_once :
-  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF (rd_watch & (rd_watch - 1'b1)) == '0);
+  // DELIVERY
   a_rd_response :
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF
       m_rd_valid == grant_d3_q && m_rd_err == drop_d3_q);
@@ -765,8 +1013,6 @@ module dvr_formal_props #(
   // OWNERSHIP
   a_bank_one_write :
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !bank_shared);
-  a_issue_free_slot :
-  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !iss_fire || !inflight_q[expected_q]);
   a_retire_done :
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !retire_bad);
   a_slots_match :
@@ -775,23 +1021,14 @@ module dvr_formal_props #(
       (committed_reg & valid_reg) == (committed_q & inflight_q)));
 
   // REACHED EVENTS
-  logic read_after_writer;
   logic [NR-1:0] read_waited;
 
   always_comb begin
     for (int p = 0; p < NR; p++) begin
       read_waited[p] = wait_q[p*WAIT_W+:WAIT_W] != '0;
     end
-    read_after_writer = 1'b0;
-    for (int s = 0; s < NSLOT; s++) begin
-      if (|rd_watch_hit && inflight_q[s] && older(TAG_W'(s), watch_tag) && writes[s]) begin
-        read_after_writer = 1'b1;
-      end
-    end
   end
 
-  c_read_after_writer :
-  cover property (@(posedge clk) disable iff `DVR_PROPS_OFF read_after_writer);
   c_write_banked :
   cover property (@(posedge clk) disable iff `DVR_PROPS_OFF
       write_valid_q && bank_hit && write_ahead_q == '0 && write_age_q > CNT_W'(1));
@@ -813,5 +1050,246 @@ bind dvr_top dvr_formal_props #(
     .UNDO_DEPTH(UNDO_DEPTH),
     .NREGS(NREGS)
 ) u_formal_props (.*);
+
+module dvr_save_props #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    cmt_valid,
+    cmt_tag,
+    kill_valid,
+    kill_tag,
+    kill_fault,
+    kill_set,
+    kill_group,
+    save_tag,
+    save_row,
+    save_group,
+    save_grant,
+    restore_valid,
+    restore_row,
+    restore_ready,
+    live_reg,
+    pend_reg,
+    entry_tag_reg,
+    entry_group_reg,
+    entry_share_reg,
+    entry_row_reg,
+    read_valid_reg,
+    read_tag_reg,
+    read_group_reg,
+    read_share_reg,
+    read_row_reg,
+    land_valid_reg,
+    land_kill_reg,
+    land_tag_reg,
+    land_group_reg,
+    land_share_reg,
+    land_row_reg
+);
+  `include "dvr_defs.vh"
+
+  localparam integer CNT_W = 4;
+  localparam integer SUB_W = $clog2(NSUB);
+  localparam integer SHARE = BANKS / NSUB;
+  localparam integer SHARE_W = (SHARE > 1) ? $clog2(SHARE) : 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic cmt_valid;
+  input logic [TAG_W-1:0] cmt_tag;
+  input logic kill_valid;
+  input logic [TAG_W-1:0] kill_tag;
+  input logic kill_fault;
+  input logic [NSLOT-1:0] kill_set;
+  input logic [GRP_W-1:0] kill_group;
+  input logic [BANKS*TAG_W-1:0] save_tag;
+  input logic [BANKS*ROW_W-1:0] save_row;
+  input logic [BANKS*GRP_W-1:0] save_group;
+  input logic [BANKS-1:0] save_grant;
+  input logic [BANKS-1:0] restore_valid;
+  input logic [BANKS*ROW_W-1:0] restore_row;
+  input logic [BANKS-1:0] restore_ready;
+  input logic [UNDO_DEPTH-1:0] live_reg;
+  input logic [UNDO_DEPTH-1:0] pend_reg;
+  input logic [UNDO_DEPTH*TAG_W-1:0] entry_tag_reg;
+  input logic [UNDO_DEPTH*GRP_W-1:0] entry_group_reg;
+  input logic [UNDO_DEPTH*SHARE_W-1:0] entry_share_reg;
+  input logic [UNDO_DEPTH*ROW_W-1:0] entry_row_reg;
+  input logic [NSUB-1:0] read_valid_reg;
+  input logic [NSUB*TAG_W-1:0] read_tag_reg;
+  input logic [NSUB*GRP_W-1:0] read_group_reg;
+  input logic [NSUB*SHARE_W-1:0] read_share_reg;
+  input logic [NSUB*ROW_W-1:0] read_row_reg;
+  input logic [NSUB-1:0] land_valid_reg;
+  input logic [NSUB-1:0] land_kill_reg;
+  input logic [NSUB*TAG_W-1:0] land_tag_reg;
+  input logic [NSUB*GRP_W-1:0] land_group_reg;
+  input logic [NSUB*SHARE_W-1:0] land_share_reg;
+  input logic [NSUB*ROW_W-1:0] land_row_reg;
+
+  // WATCHED GROUP
+  logic [TAG_W-1:0] watch_tag;
+  logic [GRP_W-1:0] watch_group;
+
+`ifdef FORMAL
+  assign watch_tag   = `DVR_HARNESS.watch_save_tag;
+  assign watch_group = `DVR_HARNESS.watch_save_group;
+`else
+  logic [31:0] lfsr_q = 32'h5;
+
+  always @(posedge clk) begin
+    lfsr_q <= {lfsr_q[30:0], lfsr_q[31] ^ lfsr_q[21] ^ lfsr_q[1] ^ lfsr_q[0]};
+    if (!rst_n) begin
+      watch_tag   <= TAG_W'(lfsr_q);
+      watch_group <= GRP_W'(lfsr_q >> 8);
+    end
+  end
+`endif
+
+  // SAVED COPIES
+  // Entries, saves reading their bank and saves landing that hold the
+  // watched group's old word, and where each one sits.
+  logic [BANKS-1:0] bank_q;  // bank and row of the watched save
+  logic [ROW_W-1:0] row_q;
+  logic [CNT_W-1:0] copies;
+  logic copy_live;  // live entry, or a save that will land live
+  logic copy_pending;  // pending entry, or a rolled-back save landing
+  logic copy_away;  // kept for another bank or row than the save's
+
+  always_comb begin
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0] row;
+    logic hit;
+    copies = '0;
+    copy_live = 1'b0;
+    copy_pending = 1'b0;
+    copy_away = 1'b0;
+    for (int e = 0; e < UNDO_DEPTH; e++) begin
+      hit = (live_reg[e] || pend_reg[e]) && entry_tag_reg[e*TAG_W+:TAG_W] == watch_tag &&
+          entry_group_reg[e*GRP_W+:GRP_W] == watch_group;
+      bank = BANK_W'((int'(entry_share_reg[e*SHARE_W+:SHARE_W]) << SUB_W) + e / SUB_DEPTH);
+      row = entry_row_reg[e*ROW_W+:ROW_W];
+      copies = copies + CNT_W'(hit);
+      copy_live = copy_live | (hit && live_reg[e]);
+      copy_pending = copy_pending | (hit && pend_reg[e]);
+      copy_away = copy_away | (hit && (!bank_q[bank] || row != row_q));
+    end
+    for (int s = 0; s < NSUB; s++) begin
+      hit = read_valid_reg[s] && read_tag_reg[s*TAG_W+:TAG_W] == watch_tag &&
+          read_group_reg[s*GRP_W+:GRP_W] == watch_group;
+      bank = BANK_W'((int'(read_share_reg[s*SHARE_W+:SHARE_W]) << SUB_W) + s);
+      copies = copies + CNT_W'(hit);
+      copy_live = copy_live | hit;
+      copy_away = copy_away | (hit && (!bank_q[bank] || read_row_reg[s*ROW_W+:ROW_W] != row_q));
+      hit = land_valid_reg[s] && land_tag_reg[s*TAG_W+:TAG_W] == watch_tag &&
+          land_group_reg[s*GRP_W+:GRP_W] == watch_group;
+      bank = BANK_W'((int'(land_share_reg[s*SHARE_W+:SHARE_W]) << SUB_W) + s);
+      copies = copies + CNT_W'(hit);
+      copy_live = copy_live | (hit && !land_kill_reg[s]);
+      copy_pending = copy_pending | (hit && land_kill_reg[s]);
+      copy_away = copy_away | (hit && (!bank_q[bank] || land_row_reg[s*ROW_W+:ROW_W] != row_q));
+    end
+  end
+
+  // SPECIFIED STATE
+  // Saved from its grant to the commit or rollback of its tag, then
+  // restoring until its restore is taken. A fault frees the saves of the
+  // faulting tag's groups below the fault group.
+  logic watch_grant;
+  logic watch_commit;
+  logic watch_kill;
+  logic watch_freed;
+  logic saved_q;
+  logic restoring_q;
+  logic restored_q;  // the watched row was restored in the last cycle
+
+  always_comb begin
+    watch_grant = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (save_grant[b] && save_tag[b*TAG_W+:TAG_W] == watch_tag &&
+          save_group[b*GRP_W+:GRP_W] == watch_group) begin
+        watch_grant = 1'b1;
+      end
+    end
+  end
+
+  assign watch_commit = cmt_valid && cmt_tag == watch_tag;
+  assign watch_kill = kill_valid && kill_set[watch_tag];
+  assign watch_freed = kill_fault && kill_tag == watch_tag && watch_group < kill_group;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      saved_q <= 1'b0;
+      restoring_q <= 1'b0;
+      restored_q <= 1'b0;
+    end else begin
+      restored_q <= 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        if (restore_valid[b] && restore_ready[b] && bank_q[b] &&
+            restore_row[b*ROW_W+:ROW_W] == row_q) begin
+          restored_q <= 1'b1;
+        end
+        if (save_grant[b] && save_tag[b*TAG_W+:TAG_W] == watch_tag &&
+            save_group[b*GRP_W+:GRP_W] == watch_group) begin
+          bank_q <= BANKS'(1) << b;
+          row_q  <= save_row[b*ROW_W+:ROW_W];
+        end
+      end
+      if (watch_grant) begin
+        saved_q <= 1'b1;
+      end
+      if (watch_commit || watch_kill) begin
+        saved_q <= 1'b0;
+      end
+      if (saved_q && watch_kill) begin
+        restoring_q <= !watch_freed;
+      end
+      if (restoring_q && copies == '0) begin
+        restoring_q <= 1'b0;
+      end
+    end
+  end
+
+  a_save_single :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF copies <= CNT_W'(1));
+  a_save_kept :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !saved_q || copies == CNT_W'(1));
+  a_save_restored :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF
+      !restoring_q || copies != '0 || restored_q);
+
+  // Induction needs these as well
+  a_save_placed :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF
+      !(saved_q || restoring_q) || !copy_away);
+  a_save_live :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !saved_q || !copy_pending);
+  a_save_pending :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !restoring_q || !copy_live);
+
+  c_save_restored :
+  cover property (@(posedge clk) disable iff `DVR_PROPS_OFF restoring_q && restored_q);
+
+endmodule
+
+bind dvr_undo dvr_save_props #(
+    .VLEN(VLEN),
+    .LANES(LANES),
+    .BANKS(BANKS),
+    .ELEN(ELEN),
+    .NR(NR),
+    .NW(NW),
+    .UNDO_DEPTH(UNDO_DEPTH),
+    .NREGS(NREGS)
+) u_save_props (.*);
 
 `undef DVR_PROPS_OFF

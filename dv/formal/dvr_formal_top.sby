@@ -27,7 +27,7 @@ unbounded: abc pdr
 bounded: abc bmc3
 
 [script]
-read_slang -DFORMAL -I. --top dvr_formal_top dvr_map.v dvr_body.v dvr_byteen.v dvr_hazard.v dvr_ready.v dvr_tbflag.v dvr_spec.v dvr_chain.v dvr_ram.v dvr_bank.v dvr_rdarb.v dvr_wrbuf.v dvr_undo.v dvr_lane.v dvr_xlane.v dvr_top.v dvr_formal_props.sv dvr_formal_top.sv
+read_slang -DFORMAL -DDVR_HARNESS=dvr_formal_top -f rtl/dvr.f --top dvr_formal_top dvr_formal_props.sv dvr_formal_top.sv
 prep -top dvr_formal_top
 flatten
 hazard: select -set keep c:*a_read_raw c:*a_read_war %u c:*a_write_waw %u c:*a_write_war %u c:*a_write_open %u c:*a_slots_match %u
@@ -45,22 +45,6 @@ opt_clean
 setundef -anyseq
 
 [files]
-rtl/dvr_defs.vh
-rtl/dvr_map.v
-rtl/dvr_body.v
-rtl/dvr_byteen.v
-rtl/dvr_hazard.v
-rtl/dvr_ready.v
-rtl/dvr_tbflag.v
-rtl/dvr_spec.v
-rtl/dvr_chain.v
-rtl/dvr_ram.v
-rtl/dvr_bank.v
-rtl/dvr_rdarb.v
-rtl/dvr_wrbuf.v
-rtl/dvr_undo.v
-rtl/dvr_lane.v
-rtl/dvr_xlane.v
-rtl/dvr_top.v
+rtl
 dv/checkers/dvr_formal_props.sv
 dv/formal/dvr_formal_top.sv

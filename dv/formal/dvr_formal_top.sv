@@ -61,6 +61,8 @@ module dvr_formal_top #(
     watch_opnd,
     watch_ld_tag,
     watch_ld_group,
+    watch_save_tag,
+    watch_save_group,
     pick_write,
     pick_load
 );
@@ -69,7 +71,7 @@ module dvr_formal_top #(
   localparam integer CODE_W = 3;
   localparam integer ISS_SRCS = 3;
   localparam integer RD_REQ_W = TAG_W + OPND_W + GRP_W;
-  localparam integer WATCH_W = WORD_W + 2 * TAG_W + OPND_W + GRP_W;
+  localparam integer WATCH_W = WORD_W + 3 * TAG_W + OPND_W + 2 * GRP_W;
 
   input logic clk;
   input logic rst_n;
@@ -128,6 +130,8 @@ module dvr_formal_top #(
   input logic [OPND_W-1:0] watch_opnd;
   input logic [TAG_W-1:0] watch_ld_tag;
   input logic [GRP_W-1:0] watch_ld_group;
+  input logic [TAG_W-1:0] watch_save_tag;
+  input logic [GRP_W-1:0] watch_save_group;
 
   // DESIGN
   logic s_iss_ready;
@@ -241,12 +245,16 @@ module dvr_formal_top #(
   logic [WATCH_W-1:0] watch_q;
 
   always @(posedge clk) begin
-    watch_q <= {watch_word, watch_tag, watch_opnd, watch_ld_tag, watch_ld_group};
+    watch_q <= {
+      watch_word, watch_tag, watch_opnd, watch_ld_tag, watch_ld_group, watch_save_tag, watch_save_group
+    };
   end
 
   always @* begin
     if (!start) begin
-      assume (watch_q == {watch_word, watch_tag, watch_opnd, watch_ld_tag, watch_ld_group});
+      assume (watch_q == {
+        watch_word, watch_tag, watch_opnd, watch_ld_tag, watch_ld_group, watch_save_tag, watch_save_group
+      });
     end
   end
 

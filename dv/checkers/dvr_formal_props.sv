@@ -1276,6 +1276,8 @@ module dvr_save_props #(
   a_save_pending :
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !restoring_q || !copy_live);
 
+  c_save_committed :
+  cover property (@(posedge clk) disable iff `DVR_PROPS_OFF saved_q && watch_commit);
   c_save_restored :
   cover property (@(posedge clk) disable iff `DVR_PROPS_OFF restoring_q && restored_q);
 

@@ -229,10 +229,8 @@ module dvr_formal_undo #(
   // AUXILIARY INVARIANTS
   // Induction needs the log's own bookkeeping tied to the tag life above.
   // Reservations are taken off when a save lands live, so a save on its way
-  // still counts as reserved. The room offered can pass what is left for
-  // the two cycles after a kill that meets a save reading its bank, since
-  // the kill frees the reservation before the save lands, so it is bounded
-  // only where a reservation may be taken.
+  // still counts as reserved. The room offered is bounded only where a
+  // reservation may be taken, which is all the proof needs.
   localparam integer CNT_W = UNDO_CNT_W + 4;
 
   logic [NSLOT-1:0] open_reg;
@@ -247,6 +245,7 @@ module dvr_formal_undo #(
   logic [NSUB-1:0] land_kill_reg;
   logic [NSUB*TAG_W-1:0] land_tag_reg;
   logic saved_q;
+  logic copy_live;
 
   assign open_reg = u_undo.open_reg;
   assign reserved_reg = u_undo.reserved_reg;
@@ -260,12 +259,14 @@ module dvr_formal_undo #(
   assign land_kill_reg = u_undo.land_kill_reg;
   assign land_tag_reg = u_undo.land_tag_reg;
   assign saved_q = u_undo.u_save_props.saved_q;
+  assign copy_live = u_undo.u_save_props.copy_live;
 
   logic aux_open;
   logic aux_reserved;
   logic aux_used;
   logic aux_owned;
   logic aux_watch;
+  logic aux_pending;
 
   always @* begin
     logic [CNT_W-1:0] used;
@@ -273,7 +274,8 @@ module dvr_formal_undo #(
     aux_open = open_q == open_reg;
     aux_reserved = 1'b1;
     aux_used = 1'b1;
-    aux_owned = 1'b1;
+    aux_owned = (live_reg & pend_reg) == '0;
+    aux_pending = 1'b1;
     for (int s = 0; s < NSUB; s++) begin
       used = CNT_W'(land_valid_reg[s] && land_kill_reg[s]);
       for (int i = 0; i < SUB_DEPTH; i++) begin
@@ -300,8 +302,19 @@ module dvr_formal_undo #(
       if (live_reg[e] && !open_reg[entry_tag_reg[e*TAG_W+:TAG_W]]) begin
         aux_owned = 1'b0;
       end
+      if (pend_reg[e] && open_q[entry_tag_reg[e*TAG_W+:TAG_W]] &&
+          !late_q[entry_tag_reg[e*TAG_W+:TAG_W]]) begin
+        aux_pending = 1'b0;
+      end
     end
-    aux_watch = !open_q[watch_save_tag] || watch_done_q[watch_save_tag] == saved_q;
+    for (int s = 0; s < NSUB; s++) begin
+      if (land_valid_reg[s] && land_kill_reg[s] && open_q[land_tag_reg[s*TAG_W+:TAG_W]] &&
+          !late_q[land_tag_reg[s*TAG_W+:TAG_W]]) begin
+        aux_pending = 1'b0;
+      end
+    end
+    aux_watch = !open_q[watch_save_tag] ||
+        (watch_done_q[watch_save_tag] == saved_q && (saved_q || !copy_live));
 
     if (rst_n && !start) begin
       a_aux_open : assert (aux_open);
@@ -309,6 +322,7 @@ module dvr_formal_undo #(
       a_aux_used : assert (aux_used);
       a_aux_owned : assert (aux_owned);
       a_aux_watch : assert (aux_watch);
+      a_aux_pending : assert (aux_pending);
     end
   end
 

@@ -1,10 +1,18 @@
 #!/usr/bin/env bash
-# Usage: dv/formal/run.sh [task ...]   (from the repository root)
+# Usage: dv/formal/run.sh [-f SBY_FILE] [task ...]   (from the repository root)
 set -u
 
 SBY_FILE=dv/formal/dvr_formal.sby
+if [ "${1:-}" = "-f" ]; then
+  SBY_FILE="$2"
+  shift 2
+fi
+NAME=$(basename "$SBY_FILE" .sby)
 OUT="${BUILD:-build}/formal"
-JOBS="${JOBS:-$(nproc)}"
+JOBS="${JOBS:-4}"
+
+# Yosys's abc stalls under a long TMPDIR
+export TMPDIR=/tmp
 
 missing=0
 for tool in sby yosys yosys-abc; do
@@ -33,11 +41,14 @@ mkdir -p "$OUT"
 # One task: sby exits 0 only on PASS, and the status line must say so too
 run_task() {
   local task="$1"
-  local dir="$OUT/dvr_formal_$task"
-  local log="$OUT/dvr_formal_$task.log"
+  # Each task gets a folder of its own, since sby -f removes the status
+  # database that tasks of one prefix share.
+  local dir="$OUT/$task/${NAME}_$task"
+  local log="$OUT/${NAME}_$task.log"
   local start end status
   start=$(date +%s)
-  sby -f --prefix "$OUT/dvr_formal" "$SBY_FILE" "$task" > "$log" 2>&1
+  mkdir -p "$OUT/$task"
+  sby -f --prefix "$OUT/$task/$NAME" "$SBY_FILE" "$task" > "$log" 2>&1
   local rc=$?
   end=$(date +%s)
   status=$(grep -o 'DONE ([A-Z]*' "$dir/logfile.txt" 2> /dev/null | tail -1 | sed 's/DONE (//')
@@ -48,11 +59,11 @@ run_task() {
   fi
 }
 export -f run_task
-export OUT SBY_FILE
+export OUT SBY_FILE NAME
 
-printf '%s\n' "${tasks[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_task {}' | tee "$OUT/results.txt"
+printf '%s\n' "${tasks[@]}" | xargs -P "$JOBS" -I{} bash -c 'run_task {}' | tee "$OUT/$NAME.results"
 
-passed=$(grep -c '^PASS' "$OUT/results.txt")
+passed=$(grep -c '^PASS' "$OUT/$NAME.results")
 failed=$((${#tasks[@]} - passed))
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -6,7 +6,7 @@ LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilato
 
 export BUILD
 
-.PHONY: all lint test isa model formal elab mutants mutants-draw coverage synth ci clean FORCE
+.PHONY: all lint test isa model formal formal-order formal-top elab mutants mutants-draw coverage synth ci clean FORCE
 
 all: ci
 
@@ -52,6 +52,13 @@ model:
 formal:
 	bash dv/formal/run.sh
 
+# Outside CI: these do not close within its time
+formal-order:
+	bash dv/formal/run.sh -f dv/formal/dvr_formal_order.sby
+
+formal-top:
+	bash dv/formal/run.sh -f dv/formal/dvr_formal_top.sby
+
 mutants:
 	python3 dv/mutants/run.py
 
@@ -67,7 +74,7 @@ synth:
 
 # CI
 ci:
-	@for target in lint test elab mutants; do \
+	@for target in lint test elab formal mutants; do \
 	  echo "== make $$target"; $(MAKE) --no-print-directory $$target || exit 1; \
 	done
 

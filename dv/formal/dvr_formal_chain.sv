@@ -225,6 +225,7 @@ module dvr_formal_chain #(
       .lk_emul(),
       .lk_frac(),
       .lk_age(),
+      .lk_written(),
       .raw_tag(raw_tag),
       .raw_word(raw_word),
       .raw_ok(),

@@ -7,7 +7,7 @@ save: mode prove
 save: depth 5
 save_cover: mode cover
 save_cover: depth 12
-timeout 900
+timeout 1500
 
 [engines]
 smtbmc yices

@@ -309,15 +309,11 @@ Other checks
   one undo entry per sub-log and two tags with two, and a third run shows
   that its read checks reach a row that a drain has restored.
   ``MURPHI_THREADS`` sets the checker's threads.
-- ``make formal`` runs six SymbiYosys tasks at one lane, two banks and four
-  registers (``dv/formal/``). Read order and the 2 x NR progress bound are
-  full proofs, and hazard ordering, write queue order, transfer buffer order
-  and ownership are bounded checks to depth 10 from reset. Before kills and
-  the cross-lane port were connected, the proofs closed and the bounded
-  checks held. On the connected design every task ran into its time limit
-  (25 minutes for the proofs, 40 for the bounded checks, which reached
-  depth 6), so none passes now. The same properties run in simulation from
-  ``dv/checkers/dvr_formal_props.sv``. The proofs are not in CI.
+- ``make formal`` runs the SymbiYosys proof that each speculatively
+  overwritten group holds exactly one saved entry, and is part of ``make
+  ci``. ``make formal-order`` runs the ordering tasks and ``make
+  formal-top`` the older tasks on the whole top, both outside CI (see Formal
+  proofs below).
 - ``make coverage`` measures line and branch coverage in Verilator (see
   Coverage below). It is not part of ``make ci``.
 
@@ -405,6 +401,156 @@ We do not count:
   and so is neither counted nor reported,
 - the testbenches, checkers and model, the ISA programs, the Murphi models
   and the formal tasks.
+
+Formal proofs
+-------------
+
+Two of the block's invariants are checked with SymbiYosys at one lane, two
+banks and four registers (VLEN 128, three read ports, one write port,
+UNDO_DEPTH 8, so two sub-logs of four entries):
+
+- ordering: no read sees a group before its producer's write is accepted,
+  or after a younger writer's write is accepted,
+- saved copies: each group overwritten speculatively holds exactly one
+  saved entry until its instruction commits or the entry is restored.
+
+The whole top did not close at this size, so each invariant is checked on
+the unit that carries it, with the units around it replaced by free inputs that
+keep to the protocol of the Dravite-VRF interface specification. The
+harnesses are in ``dv/formal/`` and read the RTL through ``rtl/dvr.f``. Proofs
+take immediate assertions or a clocked ``assert property`` of one
+expression, so the properties are written that way in
+``dv/checkers/dvr_formal_props.sv``, which binds the same modules into every
+top-level simulation. A property is checked for one watched group, word and
+operand, which the harness leaves free and holds constant, and which the
+simulations draw at each reset.
+
+``make formal`` runs the tasks of ``dv/formal/dvr_formal.sby`` through
+``dv/formal/run.sh``, at most four at a time (``JOBS``), with the logs in
+``$BUILD/formal``. It is part of ``make ci``. The ordering tasks do not close
+within the time CI allows, so ``make formal-order`` runs them
+(``dv/formal/dvr_formal_order.sby``) outside CI, and so does ``make
+formal-top``, which keeps the six older tasks on the whole top. A task passes
+only when SymbiYosys reports PASS. A time-out, an undecided proof or a
+missing tool fails the target.
+
+=============  ============  ==========  ===================================
+task           target        unit        checks
+=============  ============  ==========  ===================================
+save           formal        dvr_undo    saved copies, by k-induction
+save_cover     formal        dvr_undo    the cover points of the saved
+                                         copies are reached
+order_raw      formal-order  dvr_chain   ordering, no read before the
+                                         producer's write, by PDR
+order_war      formal-order  dvr_chain   ordering, no read after a younger
+                                         writer's write, by PDR
+order_bmc      formal-order  dvr_chain   both, bounded from reset
+=============  ============  ==========  ===================================
+
+Saved copies
+~~~~~~~~~~~~
+
+The harness ``dvr_formal_undo`` drives the undo log alone. The watched
+(tag, group) is counted wherever a copy of its old word is held: a live or
+pending entry, a save reading its bank, or a save landing. A reference
+state follows the specification from the ports: saved from the save grant
+to the commit or kill of the tag, then restoring until the count falls to
+zero. The properties are:
+
+- ``a_save_single``: never more than one copy,
+- ``a_save_kept``: exactly one copy while saved,
+- ``a_save_restored``: while restoring, the copy leaves only in the cycle
+  after a restore of its bank and row is taken,
+- ``a_save_placed``, ``a_save_live`` and ``a_save_pending``: every copy
+  sits at the bank and row of its grant, none is pending while saved, and
+  none is live while restoring.
+
+The free inputs keep to these rules, which the scoreboard and the write
+buffer carry in the design:
+
+- a speculative issue reserves entries only when they fit, into a tag that
+  the log holds nothing of and outside the rollback, and never in a kill
+  cycle,
+- a kill names its tag and younger tags that have not committed, and comes
+  only while no rollback or drain runs,
+- a save request names an open tag within its reservation in each sub-log,
+  a group lives in one bank, the watched group is saved once per instance of
+  its tag, and a tag issued during a drain saves nothing before the drain
+  ends.
+
+Induction also needs the log's bookkeeping tied to these rules. The harness
+asserts that its open tags are the log's, that each open tag's reserved
+count is what its reservation less its granted saves leaves, counting a
+save on its way as reserved, that entries and reservations never pass a
+sub-log, that the room offered is a lower bound wherever a reservation may
+be taken, that live entries belong to open tags and are never pending, that
+a pending entry's tag is not open unless it was issued during the drain,
+and that the watched group is saved exactly when this instance of its open
+tag was granted its save. Three of the input rules are also assertions of
+the undo log checker in simulation (``a_save_open``, ``a_kill_idle`` and
+``a_land_reserved``).
+
+Ordering
+~~~~~~~~
+
+The harness ``dvr_formal_chain`` drives the scoreboard alone. The read
+arbiter's grants and the write buffer's accepts are free but only for
+requests, and a model of the transfer buffer stands in for the write
+buffer's: a return takes the lowest free entry, an entry leaves only when
+the scoreboard flags it clear and no earlier return of its (tag, group) is
+held, and a kill drops what the write buffer drops. The tag-busy flags,
+reservation room, rollback status and held tags are free. The properties
+are those of ``dvr_order_props``: ``a_read_raw`` and ``a_read_war`` for the
+watched operand's read of the watched word, with the shadow of the slots
+checked against the scoreboard's (``a_aux_slots``). The tasks run with the
+load port in use and with cross-lane operands issued and released at any
+time. Besides retirement, which the shadow takes from the scoreboard, the
+properties read no internal signal of the scoreboard, and only
+``a_aux_slots`` reads its slot registers.
+
+Results
+~~~~~~~
+
+All runs were made on the shared 8-core machine at a load average of 20 to
+36, so the wall times below are several times the solver time. The RTL
+column says which merges the branch held: the scoreboard split alone, or
+the split and the cross-lane request stage (the current RTL).
+
+============================  ===========  =========================  =========
+run                           RTL          result                     wall time
+============================  ===========  =========================  =========
+save, k-induction, depth 8    split        proved                     7:48
+save, k-induction, depth 5    current      proved                     7:52
+save_cover, depth 12          current      both covers reached, in    1:08 and
+                                           steps 4 and 8              9:52
+order_raw, PDR, no loads, no  before the   undecided at frame 7       10:00
+cross-lane, no a_aux_slots    split                                   limit
+order_raw, PDR                split        undecided at frame 11      25:00
+                                                                      limit
+order_bmc, BMC                split        no failure in the first    25:00
+                                           7 cycles, the eighth       limit
+                                           unfinished
+============================  ===========  =========================  =========
+
+- ``make formal`` took 7 minutes 52 seconds with both tasks at once. An
+  earlier run of the same proof, with the ordering task running beside
+  it, stopped at the 15-minute limit it then had, so the limit is now 25
+  minutes.
+- The ordering invariant is not proved. It holds for the first seven
+  cycles from reset on the scoreboard with loads and cross-lane operands.
+  PDR needs invariants that tie the shadow's
+  open writers and the watched operand's pointer to the scoreboard's closed
+  bits and read pointers, and those were not written.
+- On the current RTL, ``order_bmc`` spent 24 of its 25 minutes reading and
+  flattening the design while other jobs loaded the machine, and ended
+  undecided.
+- ``order_war`` was not run on its own. It shares the harness and the
+  front end of ``order_raw``, which took most of each run's time.
+- The front end of a scoreboard task (reading, flattening and mapping)
+  took 4 to 24 minutes of the runs above, against under a minute for the
+  undo log.
+- ``make formal-top`` was not run on the current RTL. Its six tasks ran
+  into their time limits on the connected design before the split.
 
 Model findings
 --------------

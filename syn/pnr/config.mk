@@ -1,0 +1,22 @@
+# DESIGN
+# DESIGN_NAME and SYNTH_NETLIST_FILES come from the make call, one unit at a time.
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export PNR_CONFIG_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE = $(PNR_CONFIG_DIR)/dvr_pnr.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+
+# HOOKS
+export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/signoff.tcl

@@ -1,0 +1,19 @@
+# Times in picoseconds, the unit of the ASAP7 standard-cell libraries
+set clock_period 2604
+
+# PORT BUDGETS
+set input_max [expr {0.25 * $clock_period}]
+set input_min 50
+set output_max [expr {0.35 * $clock_period}]
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# The reset fans out unbuffered until placement, so only the data inputs are timed here. The
+# layout times rst_n from global placement on, with the same budget.
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]

@@ -25,6 +25,7 @@ echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 endef
 
 include tools/tools.mk
+include tools/layout.mk
 
 # LINT
 lint:

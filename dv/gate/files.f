@@ -1,0 +1,2 @@
++incdir+rtl
+dv/gate/dvr_gate_reset_tb.sv

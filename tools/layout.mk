@@ -13,14 +13,18 @@ PNR_EXE := $(shell command -v laypnr)
 PNR_LIB_FLAGS = $(foreach lib,$(call platform_setting,WC_NLDM_LIB_FILES),--lib $(lib))
 PNR_DONT_USE_FLAGS = $(foreach cell,$(call platform_setting,DONT_USE_CELLS),--dont-use '$(cell)')
 
-# $(call pnr_synth,UNIT,LIST,FOLDER) writes FOLDER/UNIT.v, its stages and the reference for
+# $(call pnr_synth,UNIT,LIST,FOLDER,THREADS) writes FOLDER/UNIT.v and the stages that guide
 # the equivalence check. A constraint that gatesyn could not apply (SDC-002, SDC-006) fails.
 define pnr_synth
 rm -rf $(3) && mkdir -p $(3) && \
 gatesyn --top $(1) $(PNR_LIB_FLAGS) $(PNR_DONT_USE_FLAGS) --sdc $(PNR_SDC) --same-polarity \
-  --reset rst_n --language 1364-2005 --threads $(PNR_CORES) --stages $(3)/stages \
+  --reset rst_n --language 1364-2005 --threads $(4) --stages $(3)/stages \
   --stat $(3)/cells.rpt -o $(3)/$(1).v -f $(2) > $(3)/synth.log 2>&1 && \
-! grep -E 'SDC-00[26]' $(3)/synth.log && \
+! grep -E 'SDC-00[26]' $(3)/synth.log
+endef
+
+# $(call pnr_ref,UNIT,LIST,FOLDER) writes the reference of the equivalence check and its findings
+define pnr_ref
 gatesyn ref --top $(1) $(PNR_LIB_FLAGS) --language 1364-2005 -o $(3)/ref.v \
   --findings $(3)/ref.found -f $(2) > $(3)/ref.log 2>&1
 endef
@@ -49,7 +53,8 @@ pnr:
 pnr-unit:
 	@echo "layout of $(PNR_UNIT), logs in $(PNR_DIR)/$(PNR_UNIT)"
 	@start=$$(date +%s); \
-	$(call pnr_synth,$(PNR_UNIT),$(PNR_LIST),$(PNR_DIR)/$(PNR_UNIT)/synth) || \
+	{ $(call pnr_synth,$(PNR_UNIT),$(PNR_LIST),$(PNR_DIR)/$(PNR_UNIT)/synth,$(PNR_CORES)) && \
+	  $(call pnr_ref,$(PNR_UNIT),$(PNR_LIST),$(PNR_DIR)/$(PNR_UNIT)/synth); } || \
 	  { echo "FAIL synthesis of $(PNR_UNIT) (log $(PNR_DIR)/$(PNR_UNIT)/synth/synth.log)"; exit 1; }; \
 	synth=$$(date +%s); \
 	$(call pnr_flow,$(PNR_UNIT)) || \
@@ -60,3 +65,114 @@ pnr-unit:
 	  --reports $(PNR_DIR)/$(PNR_UNIT)/flow/reports/asap7/$(PNR_UNIT)/base \
 	  --synth-seconds $$((synth - start)) --layout-seconds $$((end - synth)) \
 	  > $(PNR_DIR)/$(PNR_UNIT)/signoff.txt; status=$$?; cat $(PNR_DIR)/$(PNR_UNIT)/signoff.txt; exit $$status
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder and paths through links, so each check runs in
+# the real path of its folder with the inputs in in/. An x that the reference findings name
+# (x, undriven, full_case, parallel_case) is taken as don't care, as gatesyn's ref page asks.
+EQ_BUDGET_S ?= 1800
+EQ_THREADS ?= 4
+
+define eq_job
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(1)'
+verilog_design2_top: '$(1)'
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(call platform_setting,WC_NLDM_LIB_FILES),'$(lib)'))]
+mode: replace
+golden_x: GOLDEN_X
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+threads: $(EQ_THREADS)
+budget_wall_s: $(EQ_BUDGET_S)
+endef
+space := $(subst ,, )
+comma := ,
+
+.PHONY: eq eq-unit
+
+eq:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory eq-unit PNR_UNIT=$$unit || status=1; \
+	done; exit $$status
+
+eq-unit: export EQ_JOB = $(call eq_job,$(PNR_UNIT))
+eq-unit:
+	@synth=$(PNR_DIR)/$(PNR_UNIT)/synth; eq=$(PNR_DIR)/$(PNR_UNIT)/eq; \
+	routed=$(PNR_DIR)/$(PNR_UNIT)/flow/results/asap7/$(PNR_UNIT)/base/6_final.v; \
+	for file in $$synth/ref.v $$synth/ref.v.boxes $$synth/ref.found $$routed; do \
+	  test -f $$file || { echo "FAIL eq $(PNR_UNIT): no $$file (run make pnr first)"; exit 1; }; \
+	done; \
+	rm -rf $$eq && mkdir -p $$eq/in && cp -r $$synth/ref.v $$synth/ref.v.boxes $$synth/stages $$eq/in/ && \
+	cp $$routed $$eq/in/net.v && \
+	if grep -qE '^(x|undriven|full_case|parallel_case) ' $$synth/ref.found; then x=dont_care; else x=free; fi; \
+	printf '%s\n' "$$EQ_JOB" | sed "s/GOLDEN_X/$$x/" > $$eq/job.yaml; \
+	cd $$(realpath $$eq) && start=$$(date +%s); \
+	eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
+	echo "eq $(PNR_UNIT): exit $$status, golden_x $$x, $$(($$(date +%s) - start)) s" | tee result.txt; \
+	tail -3 run.log; \
+	if [ $$status -eq 0 ]; then echo "PASS eq $(PNR_UNIT)"; else echo "FAIL eq $(PNR_UNIT) (log $$(pwd)/run.log)"; exit 1; fi
+
+# GATE-LEVEL RUNS
+# The small build's netlist runs in Poppy from X with the platform's cell models and without
+# their specify blocks. The top-level test takes the testbench's file list without the bound
+# checkers, which reach into units that the flat netlist no longer has. The testbench sets the
+# parameters of dvr_top, so a copy of the netlist declares them, unused: its sizes are those of
+# GATE_LIST, from which the testbench takes its own.
+GATE_DIR = $(BUILD)/gate
+GATE_LIST ?= rtl/build_small.f
+GATE_TEST ?= random
+GATE_SEED ?= 1
+GATE_ARGS ?=
+GATE_THREADS ?= 2
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_PARAMS = $(shell grep '^-G' $(GATE_LIST))
+
+.PHONY: gate gate-synth gate-reset gate-test
+
+gate:
+	@status=0; $(MAKE) --no-print-directory gate-synth || exit 1; \
+	$(MAKE) --no-print-directory gate-reset || status=1; \
+	$(MAKE) --no-print-directory gate-test || status=1; exit $$status
+
+gate-synth:
+	@echo "synthesis of $(GATE_LIST) for the gate-level runs, log $(GATE_DIR)/synth/synth.log"
+	@start=$$(date +%s); \
+	$(call pnr_synth,dvr_top,$(GATE_LIST),$(GATE_DIR)/synth,$(GATE_THREADS)) || \
+	  { echo "FAIL synthesis for the gate-level runs"; exit 1; }; \
+	echo "netlist $(GATE_DIR)/synth/dvr_top.v, $$(awk '/ cells$$/ {print $$1; exit}' $(GATE_DIR)/synth/cells.rpt) cells, $$(($$(date +%s) - start)) s"
+
+gate-reset:
+	@test -f $(GATE_DIR)/synth/dvr_top.v || { echo "FAIL gate-reset: no netlist (make gate-synth)"; exit 1; }
+	@mkdir -p $(GATE_DIR)/reset; start=$$(date +%s); \
+	if grep -qw m_wr_oldest_valid $(GATE_DIR)/synth/dvr_top.v; then stage=+define+DVR_WRITE_STAGE; \
+	else stage=; echo "note: the netlist has no write port stage outputs (m_wr_oldest_*, m_wr_accept*, m_ld_accept)"; fi; \
+	if poppy sim --top dvr_gate_reset_tb --seed 1 --threads $(GATE_THREADS) --build-threads $(GATE_THREADS) \
+	    -nospecify $$stage $(GATE_PARAMS) -f dv/gate/files.f \
+	    $(GATE_DIR)/synth/dvr_top.v $(GATE_CELLS) > $(GATE_DIR)/reset/run.log 2>&1 && \
+	    grep -q '^PASS' $(GATE_DIR)/reset/run.log; then \
+	  echo "PASS gate-reset ($$(($$(date +%s) - start)) s)"; \
+	else grep -E 'ERROR|Error|error|FAIL' $(GATE_DIR)/reset/run.log | sort -u | head -20; \
+	  echo "FAIL gate-reset (log $(GATE_DIR)/reset/run.log)"; exit 1; fi
+
+gate-test:
+	@test -f $(GATE_DIR)/synth/dvr_top.v || { echo "FAIL gate-test: no netlist (make gate-synth)"; exit 1; }
+	@mkdir -p $(GATE_DIR)/test; grep -v '^dv/checkers/' dv/tb/files.f > $(GATE_DIR)/test/files.f; \
+	grep -E '^ *parameter integer [A-Z_]+ = ' rtl/dvr_top.v | sed 's/,*$$/;/' > $(GATE_DIR)/test/params.v; \
+	awk -v params=$(GATE_DIR)/test/params.v '{ print } /^module dvr_top\(/ { header = 1 } \
+	  header && /\);/ { while ((getline line < params) > 0) print line; header = 0 }' \
+	  $(GATE_DIR)/synth/dvr_top.v > $(GATE_DIR)/test/dvr_top.v; \
+	start=$$(date +%s); \
+	if poppy sim --top tb --seed $(GATE_SEED) --threads $(GATE_THREADS) --build-threads $(GATE_THREADS) \
+	    -nospecify $(GATE_PARAMS) -f $(GATE_DIR)/test/files.f \
+	    $(GATE_DIR)/test/dvr_top.v $(GATE_CELLS) +test=$(GATE_TEST) +seed=$(GATE_SEED) $(GATE_ARGS) \
+	    > $(GATE_DIR)/test/run.log 2>&1 && grep -q '^PASS' $(GATE_DIR)/test/run.log; then \
+	  grep -E '^(CHECK|PASS)' $(GATE_DIR)/test/run.log; \
+	  echo "PASS gate-test $(GATE_TEST) $(GATE_SEED) $(GATE_ARGS) ($$(($$(date +%s) - start)) s)"; \
+	else grep -E 'Error|error|FAIL' $(GATE_DIR)/test/run.log | head -20; \
+	  echo "FAIL gate-test (log $(GATE_DIR)/test/run.log)"; exit 1; fi

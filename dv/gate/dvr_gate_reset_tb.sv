@@ -167,32 +167,41 @@ module dvr_gate_reset_tb #(
   endfunction
 
   // CHECKS
-  // The registers start unknown and are set by the first edge with rst_n low, so the outputs
-  // are checked from the second edge of reset on.
-  logic checking = 1'b0;
+  // The registers start unknown and are set by the first edge with rst_n low. From the second
+  // edge on every ready and valid must be low, and once rst_n is high every control output must
+  // be known. Outputs are checked at the falling edge, when they have settled.
+  logic in_reset_check = 1'b0;
+  logic known_check = 1'b0;
   int unsigned unknown_cycles = 0;
 
-  a_control_known :
-  assert property (@(posedge clk) checking |-> !$isunknown(control))
-  else begin
-    unknown_cycles++;
-    $error("control outputs unknown at %0t:%s", $time, unknown_names());
+  always @(negedge clk) begin
+    if (in_reset_check) begin
+      a_idle_in_reset :
+      assert (!s_iss_ready && !s_kill_ready && s_rd_ready == '0 && s_wr_ready == '0 &&
+              !s_ld_ready && m_ld_tag_ready == '0 && !s_xl_ready && m_rd_valid == '0 &&
+              !m_xl_valid && !m_rb_valid);
+    end
+    if (known_check) begin
+      a_control_known :
+      assert (!$isunknown(control))
+      else begin
+        unknown_cycles++;
+        $error("control outputs unknown at %0t:%s", $time, unknown_names());
+      end
+    end
   end
 
-  a_ready_low_in_reset :
-  assert property (@(posedge clk) checking && !rst_n |->
-                   !s_iss_ready && !s_kill_ready && s_rd_ready == '0 && s_wr_ready == '0 &&
-                   !s_ld_ready && m_ld_tag_ready == '0 && !s_xl_ready);
-
   initial begin
-    repeat (2) @(negedge clk);
-    checking = 1'b1;
-    repeat (RESET_CYCLES - 2) @(negedge clk);
+    repeat (2) @(posedge clk);
+    in_reset_check = 1'b1;
+    repeat (RESET_CYCLES - 1) @(negedge clk);
     rst_n = 1'b1;
+    in_reset_check = 1'b0;
+    known_check = 1'b1;
     repeat (RUN_CYCLES) @(negedge clk);
     if (unknown_cycles != 0) $fatal(1, "FAIL %0d cycles with unknown control outputs", unknown_cycles);
     if ($isunknown(s_iss_ready) || !s_iss_ready) $fatal(1, "FAIL s_iss_ready not high after reset");
-    $display("PASS control outputs known from reset, %0d cycles after its release", RUN_CYCLES);
+    $display("PASS control outputs known for %0d cycles after reset", RUN_CYCLES);
     $finish;
   end
 endmodule

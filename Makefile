@@ -6,7 +6,7 @@ LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilato
 
 export BUILD
 
-.PHONY: all lint test isa model formal elab mutants mutants-draw coverage synth ci clean FORCE
+.PHONY: all lint test isa model formal elab mutants mutants-draw coverage synth pnr eq gate ci clean FORCE
 
 all: ci
 
@@ -65,6 +65,16 @@ coverage:
 # SYNTHESIS
 synth:
 	$(SYNTH_RUN)
+
+# LAYOUT, EQUIVALENCE AND GATE-LEVEL RUNS
+pnr:
+	$(PNR_RUN)
+
+eq:
+	$(EQ_RUN)
+
+gate:
+	$(GATE_RUN)
 
 # CI
 ci:

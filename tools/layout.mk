@@ -42,13 +42,14 @@ $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(
   > $(PNR_DIR)/$(1)/flow.log 2>&1
 endef
 
-.PHONY: pnr pnr-unit
+define PNR_RUN
+@test -n "$(PNR_EXE)" || { echo "laypnr not found"; exit 1; }
+@status=0; for unit in $(PNR_UNITS); do \
+  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+done; exit $$status
+endef
 
-pnr:
-	@test -n "$(PNR_EXE)" || { echo "laypnr not found"; exit 1; }
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
-	done; exit $$status
+.PHONY: pnr-unit
 
 pnr-unit:
 	@echo "layout of $(PNR_UNIT), logs in $(PNR_DIR)/$(PNR_UNIT)"
@@ -93,12 +94,13 @@ endef
 space := $(subst ,, )
 comma := ,
 
-.PHONY: eq eq-unit
+define EQ_RUN
+@status=0; for unit in $(PNR_UNITS); do \
+  $(MAKE) --no-print-directory eq-unit PNR_UNIT=$$unit || status=1; \
+done; exit $$status
+endef
 
-eq:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory eq-unit PNR_UNIT=$$unit || status=1; \
-	done; exit $$status
+.PHONY: eq-unit
 
 eq-unit: export EQ_JOB = $(call eq_job,$(PNR_UNIT))
 eq-unit:
@@ -133,12 +135,13 @@ GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_PARAMS = $(shell grep '^-G' $(GATE_LIST))
 
-.PHONY: gate gate-synth gate-reset gate-test
+define GATE_RUN
+@$(MAKE) --no-print-directory gate-synth
+@status=0; $(MAKE) --no-print-directory gate-reset || status=1; \
+$(MAKE) --no-print-directory gate-test || status=1; exit $$status
+endef
 
-gate:
-	@status=0; $(MAKE) --no-print-directory gate-synth || exit 1; \
-	$(MAKE) --no-print-directory gate-reset || status=1; \
-	$(MAKE) --no-print-directory gate-test || status=1; exit $$status
+.PHONY: gate-synth gate-reset gate-test
 
 gate-synth:
 	@echo "synthesis of $(GATE_LIST) for the gate-level runs, log $(GATE_DIR)/synth/synth.log"

@@ -44,12 +44,33 @@ endef
 
 define PNR_RUN
 @test -n "$(PNR_EXE)" || { echo "laypnr not found"; exit 1; }
+@$(MAKE) --no-print-directory pnr-cover
 @status=0; for unit in $(PNR_UNITS); do \
   $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 done; exit $$status
 endef
 
-.PHONY: pnr-unit
+# The units must hold all but PNR_TOP_SHARE percent of the top's cells at the same sizes, or
+# logic that no unit holds would go through layout nowhere.
+PNR_TOP_SHARE ?= 5
+
+.PHONY: pnr-cover pnr-unit
+
+pnr-cover:
+	@mkdir -p $(PNR_DIR)/top; start=$$(date +%s); \
+	gatesyn --top dvr_top $(PNR_LIB_FLAGS) $(PNR_DONT_USE_FLAGS) --sdc $(PNR_SDC) --same-polarity \
+	  --reset rst_n --language 1364-2005 --threads $(PNR_CORES) $(foreach unit,$(PNR_UNITS),--keep $(unit)) \
+	  --stat $(PNR_DIR)/top/cells.rpt -f $(PNR_LIST) > $(PNR_DIR)/top/synth.log 2>&1 || \
+	  { echo "FAIL synthesis of dvr_top with the units kept (log $(PNR_DIR)/top/synth.log)"; exit 1; }; \
+	awk -v share=$(PNR_TOP_SHARE) -v seconds=$$(($$(date +%s) - start)) \
+	  '/^=== / { module = $$2 } / cells$$/ && !(module in cells) { cells[module] = $$1 } \
+	  END { top = cells["dvr_top"]; total = cells["design"]; \
+	    if (top == "" || total == "") { print "FAIL no cell counts in the report"; exit 1 } \
+	    for (module in cells) if (module != "design") printf "%s %d cells\n", module, cells[module]; \
+	    printf "dvr_top outside the units: %d of %d cells (%.1f%%), %d s\n", top, total, 100 * top / total, seconds; \
+	    if (100 * top > share * total) { print "FAIL the units leave more than " share "% of the cells"; exit 1 } }' \
+	  $(PNR_DIR)/top/cells.rpt | tee $(PNR_DIR)/top/cover.txt; \
+	! grep -q '^FAIL' $(PNR_DIR)/top/cover.txt
 
 pnr-unit:
 	@echo "layout of $(PNR_UNIT), logs in $(PNR_DIR)/$(PNR_UNIT)"

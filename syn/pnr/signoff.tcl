@@ -48,12 +48,22 @@ set drc_file $::env(REPORTS_DIR)/6_drc.rpt
 file delete $drc_file
 drt::check_drc -output_file $drc_file
 set violations 0
+set text_lines 0
 set drc [open $drc_file]
 foreach line [split [read $drc] \n] {
+  if {[string trim $line] ne ""} {
+    incr text_lines
+  }
   if {[string match "violation type:*" [string trim $line]]} {
     incr violations
   }
 }
 close $drc
-puts $signoff_file "drc $violations"
+
+# A report with text but no violation line is not understood, and is not taken as clean.
+if {$text_lines > 0 && $violations == 0} {
+  puts $signoff_file "drc unparsed"
+} else {
+  puts $signoff_file "drc $violations"
+}
 close $signoff_file

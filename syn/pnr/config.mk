@@ -2,8 +2,7 @@
 # DESIGN_NAME and SYNTH_NETLIST_FILES come from the make call, one unit at a time.
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
-export PNR_CONFIG_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
-export SDC_FILE = $(PNR_CONFIG_DIR)/dvr_pnr.sdc
+export SDC_FILE = $(dir $(DESIGN_CONFIG))dvr_pnr.sdc
 
 # CORNERS
 export CORNER = WC
@@ -18,5 +17,5 @@ export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 
 # HOOKS
-export PRE_CTS_TCL = $(PNR_CONFIG_DIR)/reset_timing.tcl
-export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/signoff.tcl
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

@@ -11,7 +11,7 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
 # The reset fans out unbuffered until placement, so only the data inputs are timed here. The
-# layout times rst_n from global placement on, with the same budget.
+# layout times rst_n from clock tree synthesis on, with the same budget.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -clock clk -max $input_max $data_inputs
 set_input_delay -clock clk -min $input_min $data_inputs

@@ -43,7 +43,6 @@ $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(
 endef
 
 define PNR_RUN
-@test -n "$(PNR_EXE)" || { echo "laypnr not found"; exit 1; }
 @$(MAKE) --no-print-directory pnr-cover
 @status=0; for unit in $(PNR_UNITS); do \
   $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
@@ -70,9 +69,10 @@ pnr-cover:
 	    printf "dvr_top outside the units: %d of %d cells (%.1f%%), %d s\n", top, total, 100 * top / total, seconds; \
 	    if (100 * top > share * total) { print "FAIL the units leave more than " share "% of the cells"; exit 1 } }' \
 	  $(PNR_DIR)/top/cells.rpt | tee $(PNR_DIR)/top/cover.txt; \
-	! grep -q '^FAIL' $(PNR_DIR)/top/cover.txt
+	grep -q '^dvr_top outside the units' $(PNR_DIR)/top/cover.txt && ! grep -q '^FAIL' $(PNR_DIR)/top/cover.txt
 
 pnr-unit:
+	@test -n "$(PNR_EXE)" || { echo "FAIL layout of $(PNR_UNIT): laypnr not found"; exit 1; }
 	@echo "layout of $(PNR_UNIT), logs in $(PNR_DIR)/$(PNR_UNIT)"
 	@start=$$(date +%s); \
 	{ $(call pnr_synth,$(PNR_UNIT),$(PNR_LIST),$(PNR_DIR)/$(PNR_UNIT)/synth,$(PNR_CORES)) && \

@@ -7,7 +7,7 @@ parameter set that the parameter checks of ``dvr_top`` accept. Each unit is
 synthesized on its own, then placed and routed by the stock
 OpenROAD-flow-scripts flow on ASAP7 from that netlist, and signed off at the
 slow and the fast corner at 384 MHz. ``make pnr`` runs the three units in turn.
-The commands of the tools are in ``tools/``.
+The tool commands are in ``tools/``.
 
 Sizes
 -----
@@ -44,8 +44,8 @@ laid out once, because every lane is the same.
 The scoreboard is 7% past the limit. No legal parameter makes it smaller,
 because three read ports and one write port are already the minimum and the
 slot count is fixed. ELEN 32 gave 42,797 cells, so we keep ELEN 64 as in both
-shipped builds. We lay it out whole rather than cut it below the unit whose
-timing it owns.
+shipped builds. We lay it out whole, because its sub-units would time most
+of its paths in pieces.
 
 Constraints
 -----------
@@ -91,8 +91,8 @@ slack.
 Results
 -------
 
-All figures are from one ``make pnr`` run on the RTL of this branch. Slacks
-are in picoseconds, after extraction of the routed layout.
+All figures are from one ``make pnr`` run on the RTL committed with these
+notes. Slacks are in picoseconds, after extraction of the routed layout.
 
 ==================================  ===========  ===========  ===========
 figure                              dvr_chain    dvr_lane     dvr_xlane

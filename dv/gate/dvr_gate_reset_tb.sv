@@ -1,4 +1,3 @@
-// Reset of the synthesized netlist from an unknown start: every control output known.
 `timescale 1ns / 1ps
 
 module dvr_gate_reset_tb #(
@@ -113,7 +112,7 @@ module dvr_gate_reset_tb #(
 
   // CONTROL OUTPUTS
   // Every output but the read and cross-lane data, which carry register contents.
-  wire [1023:0] control = {
+  wire [1023:0] control = {  // zero-extended, wide enough for every legal build
     s_iss_ready, s_kill_ready, m_rb_valid, m_rb_tag, m_rb_fault, m_rb_vstart,
     s_rd_ready, m_rd_valid, m_rd_err, m_rd_err_code,
     s_wr_ready, s_ld_ready, m_ld_tag_ready,

@@ -6,7 +6,7 @@ LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilato
 
 export BUILD
 
-.PHONY: all lint test isa model formal formal-order formal-top elab mutants mutants-draw coverage synth ci clean FORCE
+.PHONY: all lint test isa model formal formal-order formal-top elab mutants mutants-draw coverage synth pnr eq gate ci clean FORCE
 
 all: ci
 
@@ -25,6 +25,7 @@ echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 endef
 
 include tools/tools.mk
+include tools/layout.mk
 
 # LINT
 lint:
@@ -71,6 +72,16 @@ coverage:
 # SYNTHESIS
 synth:
 	$(SYNTH_RUN)
+
+# LAYOUT, EQUIVALENCE AND GATE-LEVEL RUNS
+pnr:
+	$(PNR_RUN)
+
+eq:
+	$(EQ_RUN)
+
+gate:
+	$(GATE_RUN)
 
 # CI
 ci:

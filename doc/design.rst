@@ -214,7 +214,8 @@ No read request reaches the log's logic ahead of its read stage, since the
 pick is made before the arbitration and only the valid bit of the read stage
 waits for ``save_win``. The restore drain picks its entry a cycle before the
 restore is written, and it skips a cycle in which a save of that entry's bank
-wins (design review finding V5). A granted save thus always has its write,
+is picked (design review finding V5). The pick rather than the win is used so
+that the read arbiter stays off the drain's timing. A granted save thus always has its write,
 and a (tag, group) never saves twice. Commit clears the save flags of its
 tag's queue and buffer entries, and the undo log drops a save whose tag has
 committed.
@@ -643,8 +644,7 @@ request. A bank won by a save is read in stage 2 at ``save_row`` and steers
 no port, and the old word is on ``bank_rd_data`` in stage 3, where the undo
 log takes it. ``save_win`` depends on the read requests of the same cycle,
 like ``rd_grant``, and it goes only into flops: the log's read stage, the
-write buffer's grant flop and stage 1, and the enable of the drain's RAM
-read.
+write buffer's grant flop and stage 1.
 
 The wait bounds are as follows.
 
@@ -852,12 +852,14 @@ Rollback done (``rb_done``) comes one cycle after ``kill_valid``, when every
 entry of the rollback is pending, and ``rb_busy`` covers both cycles. From
 then on each sub-log reads one pending entry per cycle from its RAM, youngest
 tag first (the highest rank tag - T mod 8), and offers it to its bank in the
-next cycle. The read skips a cycle in which a save of the entry's bank wins,
-since that save has the bank's next write. A restore is held until
+next cycle. No entry is offered after a cycle in which a save of its bank is
+picked, since a pick that wins has the bank's next write. The skip gates only
+the output stage, and the RAM read goes ahead, so it stays off the RAM's read
+enable. A restore is held until
 ``restore_ready``, and its entry is freed when it is taken. Its byte enables
 leave out the bytes that an older pending restore of the same word will
 write, so every byte ends with its oldest saved value. With ``restore_ready``
-high and no save winning a bank of the sub-log, the drain takes as many
+high and no save picked in a bank of the sub-log, the drain takes as many
 cycles as the most crowded sub-log has restores. Reads never meet a row with
 a restore pending, as section "Speculation" shows, so the log offers them no
 lookup. Its own save pick still checks the row of every save against the

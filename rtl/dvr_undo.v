@@ -445,9 +445,12 @@ module dvr_undo #(
   // DRAIN SELECT
   // From rollback done on, each sub-log reads its youngest pending entry
   // from the RAM whenever its output stage is empty or being taken. It
-  // skips a cycle in which a save of the entry's bank wins, because that
-  // save has the bank's write in the next cycle for its queue head.
-  reg [NSUB-1:0] drain_read;
+  // offers none in a cycle in which a save of the entry's bank is picked,
+  // because a pick that wins has the bank's write in the next cycle for its
+  // queue head. The skip uses the pick rather than the win, and gates only
+  // the output stage, to keep the read arbiter off the RAM's read enable.
+  reg [NSUB-1:0] drain_read;  // the entry read is offered in the next cycle
+  reg [NSUB-1:0] drain_fetch;  // RAM read enable
   reg [NSUB*ENTRY_W-1:0] drain_entry;
 
   always @* begin : c_drain
@@ -494,12 +497,13 @@ module dvr_undo #(
 
       skip = 1'b0;
       for (h = 0; h < SHARE; h = h + 1) begin
-        if (save_win[(h<<SUB_W)+s] && share == h[SHARE_W-1:0]) begin
+        if (save_pick[(h<<SUB_W)+s] && share == h[SHARE_W-1:0]) begin
           skip = 1'b1;
         end
       end
 
-      drain_read[s] = rst_n & found & ~skip & (~out_valid_reg[s] | restore_take[s]);
+      drain_fetch[s] = rst_n & found & (~out_valid_reg[s] | restore_take[s]);
+      drain_read[s] = drain_fetch[s] & ~skip;
       out_valid_next[s] = drain_read[s] | (out_valid_reg[s] & ~restore_take[s]);
       if (drain_read[s]) begin
         out_entry_next[s*ENTRY_W+:ENTRY_W] = drain_entry[s*ENTRY_W+:ENTRY_W];
@@ -652,7 +656,7 @@ module dvr_undo #(
           .WIDTH(WORD_BITS)
       ) u_ram (
           .clk(clk),
-          .rd_en(drain_read[gs]),
+          .rd_en(drain_fetch[gs]),
           .rd_addr(drain_entry[gs*ENTRY_W+:ENTRY_W]),
           .rd_data(ram_data[gs*WORD_BITS+:WORD_BITS]),
           .wr_en(land_alloc[gs]),

@@ -1092,12 +1092,12 @@ module tb #(
       #1;
 
       // A save that wins its bank has that bank's next write, so the drain
-      // reads no entry of the bank in this cycle
+      // offers no entry of the bank read in the cycle its save is picked
       for (int b = 0; b < BANKS; b++) begin
         automatic int s = sub_of(b);
         automatic int top = -1;
         automatic bit offered = 1'b0;
-        if (!save_win[b]) continue;
+        if (!save_pick[b]) continue;
         foreach (log_model[s][k]) begin
           if (log_model[s][k].pend && rank_of(log_model[s][k].tag) > top) begin
             top = rank_of(log_model[s][k].tag);
@@ -1114,7 +1114,7 @@ module tb #(
         if (u_dut.drain_read[s] && int'(u_dut.entry_share_reg[
             (s*SUB_DEPTH+int'(u_dut.drain_entry[s*ENTRY_W+:ENTRY_W]))*SHARE_W+:SHARE_W]) * NSUB + s == b)
         begin
-          fail($sformatf("bank %0d restore read in the cycle its save won", b));
+          fail($sformatf("bank %0d restore read in the cycle its save was picked", b));
         end
       end
 

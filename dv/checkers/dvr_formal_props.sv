@@ -1073,7 +1073,7 @@ module dvr_save_props #(
     save_tag,
     save_row,
     save_group,
-    save_grant,
+    save_win,
     restore_valid,
     restore_row,
     restore_ready,
@@ -1089,7 +1089,7 @@ module dvr_save_props #(
     read_share_reg,
     read_row_reg,
     land_valid_reg,
-    land_kill_reg,
+    land_pend,
     land_tag_reg,
     land_group_reg,
     land_share_reg,
@@ -1114,7 +1114,7 @@ module dvr_save_props #(
   input logic [BANKS*TAG_W-1:0] save_tag;
   input logic [BANKS*ROW_W-1:0] save_row;
   input logic [BANKS*GRP_W-1:0] save_group;
-  input logic [BANKS-1:0] save_grant;
+  input logic [BANKS-1:0] save_win;
   input logic [BANKS-1:0] restore_valid;
   input logic [BANKS*ROW_W-1:0] restore_row;
   input logic [BANKS-1:0] restore_ready;
@@ -1130,7 +1130,7 @@ module dvr_save_props #(
   input logic [NSUB*SHARE_W-1:0] read_share_reg;
   input logic [NSUB*ROW_W-1:0] read_row_reg;
   input logic [NSUB-1:0] land_valid_reg;
-  input logic [NSUB-1:0] land_kill_reg;
+  input logic [NSUB-1:0] land_pend;
   input logic [NSUB*TAG_W-1:0] land_tag_reg;
   input logic [NSUB*GRP_W-1:0] land_group_reg;
   input logic [NSUB*SHARE_W-1:0] land_share_reg;
@@ -1194,8 +1194,8 @@ module dvr_save_props #(
           land_group_reg[s*GRP_W+:GRP_W] == watch_group;
       bank = BANK_W'((int'(land_share_reg[s*SHARE_W+:SHARE_W]) << SUB_W) + s);
       copies = copies + CNT_W'(hit);
-      copy_live = copy_live | (hit && !land_kill_reg[s]);
-      copy_pending = copy_pending | (hit && land_kill_reg[s]);
+      copy_live = copy_live | (hit && !land_pend[s]);
+      copy_pending = copy_pending | (hit && land_pend[s]);
       copy_away = copy_away | (hit && (!bank_q[bank] || land_row_reg[s*ROW_W+:ROW_W] != row_q));
     end
   end
@@ -1215,7 +1215,7 @@ module dvr_save_props #(
   always_comb begin
     watch_grant = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      if (save_grant[b] && save_tag[b*TAG_W+:TAG_W] == watch_tag &&
+      if (save_win[b] && save_tag[b*TAG_W+:TAG_W] == watch_tag &&
           save_group[b*GRP_W+:GRP_W] == watch_group) begin
         watch_grant = 1'b1;
       end
@@ -1238,7 +1238,7 @@ module dvr_save_props #(
             restore_row[b*ROW_W+:ROW_W] == row_q) begin
           restored_q <= 1'b1;
         end
-        if (save_grant[b] && save_tag[b*TAG_W+:TAG_W] == watch_tag &&
+        if (save_win[b] && save_tag[b*TAG_W+:TAG_W] == watch_tag &&
             save_group[b*GRP_W+:GRP_W] == watch_group) begin
           bank_q <= BANKS'(1) << b;
           row_q  <= save_row[b*ROW_W+:ROW_W];

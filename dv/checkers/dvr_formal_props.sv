@@ -521,16 +521,16 @@ module dvr_formal_props #(
     s_rd_group,
     m_rd_valid,
     m_rd_err,
-    s_wr_tag,
-    s_wr_group,
-    s_wr_data,
-    s_wr_last,
+    wr_tag,
+    wr_group,
+    wr_data,
     s_ld_tag,
     s_ld_group,
     s_ld_data,
     m_err_valid,
     rd_req,
     rd_drop,
+    rd_late,
     wr_req,
     wr_accept,
     wr_be,
@@ -582,16 +582,16 @@ module dvr_formal_props #(
   input logic [NR*GRP_W-1:0] s_rd_group;
   input logic [NR-1:0] m_rd_valid;
   input logic [NR-1:0] m_rd_err;
-  input logic [NW*TAG_W-1:0] s_wr_tag;
-  input logic [NW*GRP_W-1:0] s_wr_group;
-  input logic [NW*DLEN-1:0] s_wr_data;
-  input logic [NW-1:0] s_wr_last;
+  input logic [NW*TAG_W-1:0] wr_tag;  // writes offered by the port stages
+  input logic [NW*GRP_W-1:0] wr_group;
+  input logic [NW*DLEN-1:0] wr_data;
   input logic [TAG_W-1:0] s_ld_tag;
   input logic [GRP_W-1:0] s_ld_group;
   input logic [DLEN-1:0] s_ld_data;
   input logic [NSRC-1:0] m_err_valid;
   input logic [NR-1:0] rd_req;
   input logic [NR-1:0] rd_drop;
+  input logic [NR-1:0] rd_late;  // arbitrated, then refused
   input logic [NW-1:0] wr_req;
   input logic [NW-1:0] wr_accept;
   input logic [NW*DBYTES-1:0] wr_be;
@@ -608,6 +608,7 @@ module dvr_formal_props #(
   logic [NSLOT-1:0] committed_reg;
   logic [TAG_W-1:0] expected_reg;
   logic [NSLOT-1:0] retire;
+  logic [NW-1:0] wr_last;
   logic [BANKS-1:0] bank_wr_en;
   logic [BANKS*ROW_W-1:0] bank_wr_row;
   logic [BANKS*LANE_BITS-1:0] bank_wr_data;
@@ -619,6 +620,7 @@ module dvr_formal_props #(
   assign committed_reg = u_chain.committed_reg;
   assign expected_reg = u_chain.expected_reg;
   assign retire = u_chain.retire;
+  assign wr_last = u_chain.wr_last;
   assign bank_wr_en = g_lane[0].u_lane.bank_wr_en;
   assign bank_wr_row = g_lane[0].u_lane.bank_wr_row;
   assign bank_wr_data = g_lane[0].u_lane.bank_wr_data;
@@ -718,16 +720,16 @@ module dvr_formal_props #(
       .kill_tag(kill_tag),
       .kill_set(kill_set),
       .err_valid(m_err_valid),
-      .rd_req(rd_req),
+      .rd_req(rd_req & ~rd_late),
       .rd_grant(s_rd_ready),
       .rd_tag(s_rd_tag),
       .rd_opnd(s_rd_opnd),
       .rd_group(s_rd_group),
       .wr_req(wr_req),
       .wr_accept(wr_accept),
-      .wr_tag(s_wr_tag),
-      .wr_group(s_wr_group),
-      .wr_last(s_wr_last),
+      .wr_tag(wr_tag),
+      .wr_group(wr_group),
+      .wr_last(wr_last),
       .tb_leave(tb_leave),
       .tb_tag(tb_tag),
       .tb_group(tb_group),
@@ -757,7 +759,7 @@ module dvr_formal_props #(
 
   logic [NR-1:0] rd_take;
 
-  assign rd_take = rd_req & s_rd_ready;
+  assign rd_take = rd_req & ~rd_late & s_rd_ready;
 
   // WATCHED QUEUE WRITE
   // One write of the watched word is picked at random when it is accepted.
@@ -810,8 +812,8 @@ module dvr_formal_props #(
     end
     for (int p = NW - 1; p >= 0; p--) begin
       if (wr_hit[p]) begin
-        pick_tag  = s_wr_tag[p*TAG_W+:TAG_W];
-        pick_data = s_wr_data[p*DLEN+:LANE_BITS];
+        pick_tag  = wr_tag[p*TAG_W+:TAG_W];
+        pick_data = wr_data[p*DLEN+:LANE_BITS];
         pick_be   = wr_be[p*DBYTES+:LANE_BYTES];
       end
     end
@@ -929,7 +931,7 @@ module dvr_formal_props #(
       grant_d1_q <= s_rd_ready;
       grant_d2_q <= grant_d1_q;
       grant_d3_q <= grant_d2_q;
-      drop_d1_q  <= rd_drop & s_rd_ready;
+      drop_d1_q  <= (rd_drop | rd_late) & s_rd_ready;
       drop_d2_q  <= drop_d1_q;
       drop_d3_q  <= drop_d2_q;
       for (int p = 0; p < NR; p++) begin

@@ -514,8 +514,16 @@ module dvr_spec #(
       touched_reg <= {NSLOT * NGRP{1'b0}};
       reserve_take_reg <= 1'b0;
       drain_hold_reg <= {NSLOT{1'b0}};
+      kill_tag_reg <= {TAG_W{1'b0}};
+      rb_fault_reg <= 1'b0;
+      rb_vstart_reg <= {VL_W{1'b0}};
     end else begin
       kill_valid_reg <= kill_take;
+      if (kill_take) begin
+        kill_tag_reg <= s_kill_tag;
+        rb_fault_reg <= s_kill_fault;
+        rb_vstart_reg <= s_kill_fault ? s_kill_index : {VL_W{1'b0}};
+      end
       if (kill_valid_reg) begin
         rb_count_reg <= RB_START;
       end else if (rb_count_reg != {RB_W{1'b0}}) begin
@@ -533,11 +541,8 @@ module dvr_spec #(
   // PAYLOADS
   always @(posedge clk) begin
     if (kill_take) begin
-      kill_tag_reg <= s_kill_tag;
       kill_group_reg <= fault_group;
       kill_be_reg <= fault_be;
-      rb_fault_reg <= s_kill_fault;
-      rb_vstart_reg <= s_kill_fault ? s_kill_index : {VL_W{1'b0}};
     end
     if (iss_fire) begin
       vl_reg[expected_reg*VL_W+:VL_W] <= s_iss_vl;

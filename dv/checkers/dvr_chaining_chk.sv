@@ -25,7 +25,9 @@ module dvr_chaining_chk #(
     tb_leave,
     tb_tag,
     tb_group,
-    tb_last
+    tb_last,
+    xl_req,
+    xl_bank
 );
   `include "dvr_defs.vh"
 
@@ -51,6 +53,8 @@ module dvr_chaining_chk #(
   input logic [TB_DEPTH*TAG_W-1:0] tb_tag;
   input logic [TB_DEPTH*GRP_W-1:0] tb_group;
   input logic [TB_DEPTH-1:0] tb_last;
+  input logic [XL_REQS-1:0] xl_req;
+  input logic [XL_REQS*BANK_W-1:0] xl_bank;
 
   // SCOREBOARD FLOPS
   logic [NSLOT-1:0] slot_valid;
@@ -176,6 +180,19 @@ module dvr_chaining_chk #(
   logic [BANKS-1:0] save_won;
   assign save_won = g_lane[0].u_lane.save_win;
 
+  // CROSS-LANE BANKS
+  // The cross-lane port's request takes its banks ahead of every read port
+  logic [BANKS-1:0] xl_named;
+
+  always_comb begin
+    xl_named = '0;
+    for (int k = 0; k < XL_REQS; k++) begin
+      if (xl_req[k]) begin
+        xl_named[xl_bank[k*BANK_W+:BANK_W]] = 1'b1;
+      end
+    end
+  end
+
   // CLOSING ACCEPTS
   // A write closes its group when it enters its bank queue, not at its
   // handshake, and a dependent read can be granted in the next cycle.
@@ -210,10 +227,12 @@ module dvr_chaining_chk #(
         rd_req[p] && !req_at_end[p] |-> int'(rd_bank[p*BANK_W+:BANK_W]) == req_bank[p]);
 
     // GRANT
-    // A save of an older tag, never an urgent one, can also take the bank
+    // A save of an older tag, never an urgent one, and the cross-lane port
+    // can also take the bank
     a_rd_lost_bank :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        rd_req[p] && !rd_grant[p] |-> |beaten_by[p*NR+:NR] || save_won[req_bank[p]]);
+        rd_req[p] && !rd_grant[p] |->
+        |beaten_by[p*NR+:NR] || save_won[req_bank[p]] || xl_named[req_bank[p]]);
 
     a_rd_urgent_first :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))

@@ -87,6 +87,12 @@ module tb #(
   logic m_xl_err;
   logic [ERR_W-1:0] m_xl_err_code;
   logic [NSRC-1:0] m_err_valid;
+  logic m_wr_oldest_valid;
+  logic [TAG_W-1:0] m_wr_oldest_tag;
+  logic [NW-1:0] m_wr_accept;
+  logic [NW*TAG_W-1:0] m_wr_accept_tag;
+  logic [NW*GRP_W-1:0] m_wr_accept_group;
+  logic m_ld_accept;
   logic [NSRC*ERR_W-1:0] m_err_code;
   logic [NSRC*TAG_W-1:0] m_err_tag;
   logic [NR-1:0] m_perf_rd_grant;

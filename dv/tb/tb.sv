@@ -1403,6 +1403,7 @@ module tb #(
 
   `include "tests_undo.svh"
   `include "tests_xlane.svh"
+  `include "tests_rate.svh"
 
   // RUN
   initial begin
@@ -1469,6 +1470,8 @@ module tb #(
       "xlane_hazards": test_xlane_hazards();
       "xlane_kill": test_xlane_kill();
       "xlane_errors": test_xlane_errors();
+      "xlane_gather_rate": test_xlane_gather_rate();
+      "xlane_bound": test_xlane_bound();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

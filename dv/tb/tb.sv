@@ -1577,6 +1577,8 @@ module tb #(
       "wrport_errors": test_wrport_errors();
       "xlane_gather_rate": test_xlane_gather_rate();
       "xlane_bound": test_xlane_bound();
+      "save_rate": test_save_rate();
+      "v5_restore_save": test_v5_restore_save();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

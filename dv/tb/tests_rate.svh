@@ -344,3 +344,367 @@
     if (rate_held_urgent == 0) fail("xlane_bound: no cross-lane request was held by a waiting read");
     xl_close("xlane_bound");
   endtask
+
+  // WRITERS OF ONE BANK
+  // Speculative writers at SEW 8 whose bodies run from a group of the bank
+  // to the per-th group of the bank in their register group, as many as
+  // the undo sub-logs take at once and at most eight.
+  function automatic int rate_bank_groups(instr_c ins, int bank, ref int groups[$]);
+    groups.delete();
+    for (int g = ins.dlo; g <= ins.dhi; g++) if (rate_bank(ins.vd_reg, g) == bank) groups.push_back(g);
+    return groups.size();
+  endfunction
+
+  function automatic instr_c rate_bank_writer(int base, int lmul_log2, int bank, int per);
+    instr_c ins;
+    int lo;
+    int hi;
+    int seen;
+    lo = -1;
+    hi = -1;
+    seen = 0;
+    for (int g = 0; g < (WPR << lmul_log2) && hi < 0; g++)
+    if (rate_bank(base, g) == bank) begin
+      if (lo < 0) lo = g;
+      seen++;
+      if (seen == per) hi = g;
+    end
+    if (hi < 0) return null;
+    ins = new_instr(K_ALU, 0, lmul_log2, (hi + 1) * DBYTES);
+    ins.vstart = lo * DBYTES;
+    ins.vd_en = 1;
+    ins.vd_reg = base;
+    undo_manual(ins);
+    ins.bodies();
+    return ins;
+  endfunction
+
+  function automatic void rate_bank_writers(int bank, int most, ref instr_c list[$]);
+    int per;
+    int lmul_log2;
+    int bound;
+    int room[16];
+    int need[16];
+    bit fits;
+    instr_c ins;
+    instr_c pool[$];
+    per = (UNDO_SUB_DEPTH / 8 > 0) ? UNDO_SUB_DEPTH / 8 : 1;
+    list.delete();
+    lmul_log2 = 0;
+    forever begin
+      pool.delete();
+      for (int r = 0; r < 32; r += 1 << lmul_log2) begin
+        ins = rate_bank_writer(r, lmul_log2, bank, per);
+        if (ins != null) pool.push_back(ins);
+      end
+      if (pool.size() >= most || lmul_log2 == 3) break;
+      lmul_log2++;
+    end
+    pool.shuffle();
+    bound = res_bound(lmul_log2);
+    foreach (room[s]) room[s] = UNDO_SUB_DEPTH;
+    foreach (pool[k]) begin
+      if (list.size() == most) break;
+      fits = 1;
+      for (int s = 0; s < UNDO_SUBS; s++) if (room[s] < bound) fits = 0;
+      if (!fits) break;
+      foreach (need[s]) need[s] = 0;
+      for (int g = pool[k].dlo; g <= pool[k].dhi; g++)
+        need[rate_bank(pool[k].vd_reg, g) % UNDO_SUBS]++;
+      for (int s = 0; s < UNDO_SUBS; s++) room[s] -= need[s];
+      list.push_back(pool[k]);
+    end
+  endfunction
+
+  // issues the writers and closes every group of theirs outside the bank
+  task automatic rate_writers_ready(instr_c list[$], int bank, string what);
+    int port;
+    env.core.hold_commit = 1;
+    foreach (list[k]) push(list[k]);
+    wait_issued();
+    port = 0;
+    foreach (list[k])
+    for (int g = list[k].dlo; g <= list[k].dhi; g++)
+    if (rate_bank(list[k].vd_reg, g) != bank) begin
+      env.wp[port].add(undo_item(list[k], g, rand_data(), all_en(), 1));
+      port = (port + 1) % NW;
+    end
+    foreach (list[k])
+    for (int g = list[k].dlo; g <= list[k].dhi; g++)
+    if (rate_bank(list[k].vd_reg, g) != bank) wait_closed(list[k], g, what);
+  endtask
+
+  // STREAM OF FIRST WRITES
+  // A first write of every group of the bank, then the closing writes of
+  // the same groups, each pair through one port. The closing writes keep
+  // the queue fed, so the acceptance pulses show the rate at which the
+  // first writes leave it.
+  wr_item_c rate_first[$];
+  wr_item_c rate_second[$];
+  int rate_port_of[$];
+  bit rate_second_sent[4];
+  int rate_accepts[$];  // cycles of acceptance pulses of the stream
+  int rate_accepts_first[$];  // writer and group of every first write accepted
+  int rate_first_at[$];
+
+  function automatic void rate_stream_start(instr_c list[$], int bank);
+    int groups[$];
+    int port;
+    rate_first.delete();
+    rate_second.delete();
+    rate_port_of.delete();
+    rate_accepts.delete();
+    rate_accepts_first.delete();
+    rate_first_at.delete();
+    foreach (rate_second_sent[p]) rate_second_sent[p] = 0;
+    port = 0;
+    foreach (list[k]) begin
+      void'(rate_bank_groups(list[k], bank, groups));
+      foreach (groups[j]) begin
+        rate_first.push_back(undo_item(list[k], groups[j], rand_data(), all_en(), 0));
+        rate_second.push_back(undo_item(list[k], groups[j], rand_data(), all_en(), 1));
+        rate_port_of.push_back(port);
+        env.wp[port].add(rate_first[$]);
+        port = (port + 1) % NW;
+      end
+    end
+  endfunction
+
+  function automatic bit rate_in_pool(wr_item_c w);
+    foreach (env.wp[p]) foreach (env.wp[p].pool[i]) if (env.wp[p].pool[i] == w) return 1;
+    return 0;
+  endfunction
+
+  // A port gets its closing writes while it offers its last first write,
+  // so that it has a write to offer in the cycle after.
+  function automatic void rate_stream_step();
+    int left;
+    for (int p = 0; p < NW; p++) begin
+      if (rate_second_sent[p]) continue;
+      left = 0;
+      foreach (rate_first[i]) if (rate_port_of[i] == p && rate_in_pool(rate_first[i])) left++;
+      if (left > 1) continue;
+      foreach (rate_second[i]) if (rate_port_of[i] == p) env.wp[p].add(rate_second[i]);
+      rate_second_sent[p] = 1;
+    end
+  endfunction
+
+  // acceptance pulses of this cycle for writes of the stream
+  function automatic void rate_accept_cycle(instr_c list[$], int bank, string name);
+    int count;
+    int tag;
+    int group;
+    bit first;
+    count = 0;
+    for (int p = 0; p < NW; p++) begin
+      if (!m_wr_accept[p]) continue;
+      tag   = int'(m_wr_accept_tag[p*3+:3]);
+      group = int'(m_wr_accept_group[p*GRP_W+:GRP_W]);
+      foreach (list[k]) begin
+        if (list[k].tag != tag || list[k].killed) continue;
+        if (rate_bank(list[k].vd_reg, group) != bank) continue;
+        count++;
+        first = 1;
+        foreach (rate_accepts_first[i]) if (rate_accepts_first[i] == k * NGRP + group) first = 0;
+        if (first) begin
+          rate_accepts_first.push_back(k * NGRP + group);
+          rate_first_at.push_back(now + 1);
+        end
+        rate_accepts.push_back(now + 1);
+      end
+    end
+    if (count > 1)
+      fail($sformatf("%s: %0d writes to bank %0d accepted in cycle %0d", name, count, bank, now));
+  endfunction
+
+  function automatic bit rate_stream_done();
+    return rate_accepts.size() == rate_first.size() + rate_second.size();
+  endfunction
+
+  // first cycle after which the pulses stopped being one per cycle, or -1
+  function automatic int rate_first_gap();
+    for (int i = 1; i < rate_accepts.size(); i++)
+    if (rate_accepts[i] != rate_accepts[i-1] + 1) return i;
+    return -1;
+  endfunction
+
+  // SAVE RATE
+  // Every first write of a speculative writer saves the old word, and a run
+  // of them into one bank must be written at one per cycle. The run is as
+  // long as the undo sub-log of the bank takes.
+  task automatic test_save_rate();
+    instr_c list[$];
+    int bank;
+    int rounds;
+    int gap;
+    int span;
+    longint writes;
+    longint cycles;
+    undo_setup();
+    rounds = 2 * BANKS;
+    writes = 0;
+    cycles = 0;
+    for (int round = 0; round < rounds; round++) begin
+      bank = round % BANKS;
+      rate_bank_writers(bank, 8, list);
+      rate_writers_ready(list, bank, "groups outside the bank");
+      tick(2 * NGRP / BANKS + 8);
+
+      phase = "first writes to one bank";
+      rate_stream_start(list, bank);
+      for (int left = rate_wait_limit; !rate_stream_done(); left--) begin
+        if (left == 0) rate_stop("first writes of the stream not accepted");
+        rate_stream_step();
+        tick(1);
+        rate_accept_cycle(list, bank, "save_rate");
+      end
+      span = rate_accepts[$] - rate_accepts[0] + 1;
+      gap  = rate_first_gap();
+      $display(
+          "PERF save_rate %s: round %0d bank %0d, %0d writers, %0d first writes and %0d closing writes accepted in %0d cycles",
+          cfg_name, round, bank, list.size(), rate_first.size(), rate_second.size(), span);
+      if (gap >= 0)
+        fail($sformatf(
+             "save_rate: writes to bank %0d accepted one per cycle for %0d writes from cycle %0d, the next at cycle %0d",
+             bank,
+             gap,
+             rate_accepts[0],
+             rate_accepts[gap]
+             ));
+      writes += rate_accepts.size();
+      cycles += span;
+
+      // half the rounds roll the run back, which restores every saved word
+      if (round % 2) undo_kill(list[0], 0, 0, "kill of the writers");
+      else foreach (list[k]) undo_finish(list[k]);
+      env.core.hold_commit = 0;
+      check_state("a run of first writes to one bank");
+    end
+    $display("PERF save_rate %s: %0d writes to one bank accepted in %0d cycles (%0.3f per cycle)",
+             cfg_name, writes, cycles, (cycles != 0) ? real'(writes) / real'(cycles) : 0.0);
+    if (writes == 0) fail("save_rate: no write accepted");
+  endtask
+
+  // DESIGN REVIEW V5
+  // The older half of the writers streams first writes into bank B while
+  // the younger half, whose words of bank B are already saved, is killed.
+  // The kill moves one cycle further into the stream each round, so the
+  // restore drain meets the saves of the queued first writes at every
+  // offset. After the drain, writers that the model's free entries allow
+  // must all issue, which a second entry for one (tag, group) would
+  // prevent, and the state is compared with the model after the older
+  // writers are committed or killed.
+  task automatic test_v5_restore_save();
+    instr_c list[$];
+    instr_c older[$];
+    instr_c younger[$];
+    instr_c fill[$];
+    instr_c ins;
+    int groups[$];
+    int bank;
+    int rounds;
+    int start;
+    int offset;
+    int drain_first;
+    int drain_last;
+    int met;
+    int room;
+    int used[32];
+    bit meets;
+    undo_setup();
+    met = 0;
+    rounds = 1;
+    for (offset = 0; offset < rounds; offset++) begin
+      bank = offset % BANKS;
+      rate_bank_writers(bank, 8, list);
+      older.delete();
+      younger.delete();
+      foreach (list[k]) if (k < list.size() / 2) older.push_back(list[k]);
+      else younger.push_back(list[k]);
+      rate_writers_ready(list, bank, "groups outside the bank");
+
+      // words of the bank saved by the younger writers
+      foreach (younger[k]) begin
+        void'(rate_bank_groups(younger[k], bank, groups));
+        foreach (groups[j]) env.wp[j % NW].add(undo_item(younger[k], groups[j], rand_data(), all_en(), 1));
+      end
+      foreach (younger[k]) begin
+        void'(rate_bank_groups(younger[k], bank, groups));
+        foreach (groups[j]) wait_closed(younger[k], groups[j], "saved words of the bank");
+      end
+      tick(2 * NGRP / BANKS + 8);
+
+      // the older writers' stream, with the kill at the offset
+      phase = "first writes across a kill";
+      rate_stream_start(older, bank);
+      if (offset == 0) rounds = rate_first.size() + rate_second.size() + 6;
+      start = now + 1;
+      drain_first = -1;
+      drain_last = -1;
+      for (int left = rate_wait_limit; !rate_stream_done() || env.core.kill_pending() ||
+           env.core.kill_wait_rb || env.core.rb_open || now + 1 <= start + offset; left--) begin
+        if (left == 0) rate_stop("stream or rollback not done");
+        rate_stream_step();
+        if (now + 1 == start + offset) env.core.request_kill(younger[0], 0, 0);
+        tick(1);
+        rate_accept_cycle(older, bank, "v5_restore_save");
+        if (m_perf_drain) begin
+          if (drain_first < 0) drain_first = now + 1;
+          drain_last = now + 1;
+        end
+      end
+
+      // A first write accepted from two cycles before the drain to its end
+      // can be at the head of the queue when the drain reaches the bank.
+      meets = 0;
+      foreach (rate_first_at[i])
+      if (drain_first >= 0 && rate_first_at[i] >= drain_first - 2 && rate_first_at[i] <= drain_last)
+        meets = 1;
+      met += meets;
+      $display(
+          "CHECK v5_restore_save %s: offset %0d bank %0d, kill at cycle %0d (%0d cycles into the stream), drain from cycle %0d to %0d, first writes accepted from %0d to %0d%s",
+          cfg_name, offset, bank, env.core.kill_cycle, env.core.kill_cycle - start, drain_first,
+          drain_last, rate_first_at[0], rate_first_at[$], meets ? ", some next to the drain" : "");
+
+      // writers up to the free entries of the bank's sub-log
+      foreach (used[r]) used[r] = 0;
+      foreach (older[k])
+      for (int r = 0; r < emul_regs(older[k].vlmul); r++) used[older[k].vd_reg+r] = 1;
+      fill.delete();
+      room = dvr_model_undo_free(bank % UNDO_SUBS);
+      for (int r = 0; r < 32 && room - fill.size() >= res_bound(0) && older.size() + fill.size() < 8;
+           r++) begin
+        if (used[r]) continue;
+        ins = rate_bank_writer(r, 0, bank, 1);
+        if (ins == null) continue;
+        fill.push_back(ins);
+        push(ins);
+      end
+      phase = "writers in the freed entries";
+      for (int left = 200; left > 0 && (env.core.prog.size() != 0 || env.core.cur != null); left--)
+        tick(1);
+      if (env.core.prog.size() != 0 || env.core.cur != null)
+        fail($sformatf(
+             "v5_restore_save: %0d speculative writers of bank %0d, which the model's %0d free entries of its sub-log allow, not all issued within 200 cycles",
+             fill.size(),
+             bank,
+             room
+             ));
+      wait_issued();
+
+      // the older writers committed, or killed with the writers after them
+      if (offset % 2) begin
+        undo_kill(older[0], 0, 0, "kill of the older writers");
+      end else begin
+        foreach (fill[k]) env.wp[k % NW].add(undo_item(fill[k], fill[k].dlo, rand_data(), all_en(), 1));
+        foreach (fill[k]) wait_closed(fill[k], fill[k].dlo, "writers in the freed entries");
+        foreach (older[k]) undo_finish(older[k]);
+        foreach (fill[k]) undo_finish(fill[k]);
+      end
+      env.core.hold_commit = 0;
+      check_state("a rollback across a stream of first writes");
+    end
+    $display("PERF v5_restore_save %s: %0d offsets swept, %0d with first writes accepted next to the drain",
+             cfg_name, rounds, met);
+    if (met == 0) fail("v5_restore_save: no first write of the bank was accepted next to the drain");
+  endtask

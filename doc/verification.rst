@@ -339,6 +339,45 @@ gather and reduction at the small and large builds, ``r2_xlane_bank`` at the
 small and one-lane builds, and the hazard, kill and error tests at the small
 build.
 
+Rate tests
+~~~~~~~~~~
+
+The rate tests measure, at the ports, the rates that the requirements and
+the architecture give.
+
+- ``xlane_gather_rate`` writes an operand and then gathers from it at random
+  indices with no other traffic. In every cycle with a request,
+  ``s_xl_ready`` must be high, except in the cycle after a far window whose
+  two groups lie in one bank, where it must be low. The test prints the
+  windows taken and the cycles from the first request to the last take.
+- ``xlane_bound`` runs at the ELEN 32 build. Every window of a full-rate
+  gather names one bank, and readers on all three read ports read only
+  groups of that bank. The reads are handed out in batches, so all ports
+  begin to wait in the same cycle. A read must be granted in one of its
+  first 2 x NR eligible cycles, and ``s_xl_ready`` must be low exactly while
+  a read has waited NR cycles. The test prints the longest wait and fails
+  when no read waited NR cycles.
+- ``save_rate`` issues as many speculative writers as the undo sub-log of
+  one bank takes and closes their groups in other banks. It then offers a
+  first write of every group in that bank, followed by the closing writes
+  of the same groups. The acceptance pulses of the bank must come in
+  consecutive cycles from the first to the last. The closing writes arrive
+  while first writes are still queued, so a queue that writes first writes
+  at half rate fills and shows a gap.
+- ``v5_restore_save`` covers design review V5. The older half of such
+  writers streams first writes into the bank while the younger half, whose
+  words in the bank are saved, is killed. The kill comes one cycle later in
+  each round, so the restore drain meets the stream at every offset. After
+  the drain, speculative writers are issued up to the free entries that the
+  model counts in the bank's sub-log, and all of them must issue within 200
+  cycles, which a second entry for one (tag, group) would prevent. The
+  register file is compared with the model after the older writers are
+  committed or killed.
+
+The undo log checker, which asserts one entry per (tag, group), is bound
+only in the unit testbench of ``dvr_undo``, so the top-level runs check
+that rule through the issue ready alone.
+
 Checkers
 --------
 

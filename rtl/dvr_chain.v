@@ -1,4 +1,4 @@
-// Scoreboard of the eight instruction slots: issue checks, hazards, age, commit and retire.
+// Scoreboard of the eight instruction slots: age, read and load checks, write port stages, commit and retire.
 
 // The shared header and parameter list carry constants this unit does not use.
 /* verilator lint_off UNUSEDPARAM */
@@ -50,6 +50,7 @@ module dvr_chain #(
     rd_group,
     rd_req,
     rd_drop,
+    rd_late,
     rd_err_code,
     rd_hazard,
     rd_bank,
@@ -73,18 +74,27 @@ module dvr_chain #(
     rel_valid,
     rel_tag,
     rel_opnd,
-    wr_valid,
+    s_wr_valid,
+    s_wr_ready,
+    s_wr_tag,
+    s_wr_group,
+    s_wr_data,
+    s_wr_elem_en,
+    s_wr_last,
+    wr_req,
     wr_tag,
     wr_group,
-    wr_elem_en,
-    wr_last,
-    wr_req,
-    wr_drop,
     wr_bank,
     wr_row,
     wr_age,
     wr_be,
+    wr_data,
     wr_accept,
+    m_wr_oldest_valid,
+    m_wr_oldest_tag,
+    m_wr_accept,
+    m_wr_accept_tag,
+    m_wr_accept_group,
     ld_valid,
     ld_tag,
     ld_group,
@@ -104,6 +114,7 @@ module dvr_chain #(
     tb_last,
     tb_clear,
     tb_leave,
+    m_ld_accept,
     tag_busy,
     head_tag,
     wr_save,
@@ -138,14 +149,9 @@ module dvr_chain #(
   localparam integer OPS_W = TAG_W + OPND_W;
   localparam integer BYTE_W = VL_W + 3;
   localparam integer NSRC_ISS = 4;  // issue checks run on vs1, vs2, vs3 and the mask
-  localparam integer NBODY = NSRC_ISS + 1;  // and the destination
-  localparam [VL_W-1:0] VLEN_VL = VLEN[VL_W-1:0];
-  localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
   localparam [GRP_W-1:0] GRP_TWO = 2;
-  localparam [BYTE_W-1:0] BYTE_ONE = 1;
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
-  localparam [PTR_W-1:0] REG_GROUPS = WPR[PTR_W-1:0];
 
   // CLOCK AND RESET
   input clk;
@@ -191,7 +197,8 @@ module dvr_chain #(
   input [NR*OPND_W-1:0] rd_opnd;
   input [NR*GRP_W-1:0] rd_group;
   output [NR-1:0] rd_req;
-  output [NR-1:0] rd_drop;
+  output [NR-1:0] rd_drop;  // refused at once, without a bank
+  output [NR-1:0] rd_late;  // arbitrated, then refused
   output [NR*ERR_W-1:0] rd_err_code;
   output [NR-1:0] rd_hazard;
   output [NR*BANK_W-1:0] rd_bank;
@@ -218,19 +225,32 @@ module dvr_chain #(
   input [TAG_W-1:0] rel_tag;
   input [OPND_W-1:0] rel_opnd;
 
-  // WRITE CHECK
-  input [NW-1:0] wr_valid;
-  input [NW*TAG_W-1:0] wr_tag;
-  input [NW*GRP_W-1:0] wr_group;
-  input [NW*DBYTES-1:0] wr_elem_en;
-  input [NW-1:0] wr_last;
+  // WRITE PORTS
+  input [NW-1:0] s_wr_valid;
+  output [NW-1:0] s_wr_ready;
+  input [NW*TAG_W-1:0] s_wr_tag;
+  input [NW*GRP_W-1:0] s_wr_group;
+  input [NW*DLEN-1:0] s_wr_data;
+  input [NW*DBYTES-1:0] s_wr_elem_en;
+  input [NW-1:0] s_wr_last;
+
+  // WRITES OFFERED TO THE BANK QUEUES
   output [NW-1:0] wr_req;
-  output [NW-1:0] wr_drop;
+  output [NW*TAG_W-1:0] wr_tag;
+  output [NW*GRP_W-1:0] wr_group;
   output [NW*BANK_W-1:0] wr_bank;
   output [NW*ROW_W-1:0] wr_row;
   output [NW*TAG_W-1:0] wr_age;
   output [NW*DBYTES-1:0] wr_be;
+  output [NW*DLEN-1:0] wr_data;
   input [NW-1:0] wr_accept;
+
+  // WRITE STATUS
+  output m_wr_oldest_valid;
+  output [TAG_W-1:0] m_wr_oldest_tag;
+  output [NW-1:0] m_wr_accept;
+  output [NW*TAG_W-1:0] m_wr_accept_tag;
+  output [NW*GRP_W-1:0] m_wr_accept_group;
 
   // LOAD PORT AND TRANSFER BUFFER
   input ld_valid;
@@ -252,6 +272,7 @@ module dvr_chain #(
   input [TB_DEPTH-1:0] tb_last;
   output [TB_DEPTH-1:0] tb_clear;
   input [TB_DEPTH-1:0] tb_leave;
+  output m_ld_accept;
   input [NSLOT-1:0] tag_busy;
   output [TAG_W-1:0] head_tag;
 
@@ -300,34 +321,33 @@ module dvr_chain #(
   wire [XL_REQS-1:0] raw_clear;
 
   // DESTINATIONS
-  reg [NSLOT-1:0] vd_en_reg;
-  reg [NSLOT*REG_W-1:0] vd_base_reg;
-  reg [NSLOT*3-1:0] vd_eew_reg;
-  reg [NSLOT*PTR_W-1:0] vd_lo_reg;
-  reg [NSLOT*PTR_W-1:0] vd_hi_reg;
-  reg [NSLOT*BYTE_W-1:0] vd_byte_lo_reg;  // body bytes [lo, hi) for byte enables
-  reg [NSLOT*BYTE_W-1:0] vd_byte_hi_reg;
-  reg [NSLOT*NGRP-1:0] closed_reg;
-  reg [NSLOT*NGRP-1:0] ld_last_reg;  // closing load return taken
+  wire [NSLOT-1:0] vd_en_reg;
+  wire [NSLOT*REG_W-1:0] vd_base_reg;
+  wire [NSLOT*3-1:0] vd_eew_reg;
+  wire [NSLOT*PTR_W-1:0] vd_lo_reg;
+  wire [NSLOT*PTR_W-1:0] vd_hi_reg;
+  wire [NSLOT*BYTE_W-1:0] vd_byte_lo_reg;  // body bytes [lo, hi) for byte enables
+  wire [NSLOT*BYTE_W-1:0] vd_byte_hi_reg;
+  wire [NSLOT*NGRP-1:0] closed_reg;
+  wire [NSLOT*NGRP-1:0] ld_last_reg;  // closing load return taken
 
   // READ OPERANDS, INDEX TAG x NOPND + OPERAND
-  reg [NOPS-1:0] op_en_reg;  // declared and read through the read ports
-  reg [NOPS*REG_W-1:0] op_base_reg;
-  reg [NOPS*PTR_W-1:0] op_lo_reg;
-  reg [NOPS*PTR_W-1:0] op_hi_reg;
-  reg [NOPS*PTR_W-1:0] op_ptr_reg;  // next group to read
-  reg [NOPS*WORD_W-1:0] op_word_reg;  // map of the next group
-  reg [NOPS*BANK_W-1:0] op_bank_reg;
-  reg [NOPS*ROW_W-1:0] op_row_reg;
-  reg [NOPS*WORD_W-1:0] op_after_word_reg;  // map of the group after it
-  reg [NOPS*BANK_W-1:0] op_after_bank_reg;
-  reg [NOPS*ROW_W-1:0] op_after_row_reg;
-  reg [NOPS-1:0] op_ready_reg;  // next group clear of RAW
-  reg [NOPS-1:0] op_xlane_reg;  // declared cross-lane
-  reg [NOPS-1:0] op_hold_reg;  // cross-lane and not yet released
-  reg [NOPS*3-1:0] op_eew_reg;
-  reg [NOPS*EMUL_W-1:0] op_emul_reg;
-  reg [NOPS*FRAC_W-1:0] op_frac_reg;
+  wire [NOPS-1:0] op_en_reg;  // declared and read through the read ports
+  wire [NOPS*REG_W-1:0] op_base_reg;
+  wire [NOPS*PTR_W-1:0] op_lo_reg;
+  wire [NOPS*PTR_W-1:0] op_hi_reg;
+  wire [NOPS*PTR_W-1:0] op_ptr_reg;  // next group to read
+  wire [NOPS*WORD_W-1:0] op_word_reg;  // map of the next group
+  wire [NOPS*BANK_W-1:0] op_bank_reg;
+  wire [NOPS*ROW_W-1:0] op_row_reg;
+  wire [NOPS*WORD_W-1:0] op_after_word_reg;  // map of the group after it
+  wire [NOPS-1:0] op_ready_reg;  // next group clear of RAW
+  wire [NOPS-1:0] op_end_reg;  // read to the end of its body
+  wire [NOPS-1:0] op_xlane_reg;  // declared cross-lane
+  wire [NOPS-1:0] op_hold_reg;  // cross-lane and not yet released
+  wire [NOPS*3-1:0] op_eew_reg;
+  wire [NOPS*EMUL_W-1:0] op_emul_reg;
+  wire [NOPS*FRAC_W-1:0] op_frac_reg;
 
   // Operands that hold younger writers of their groups. A cross-lane
   // operand spans its whole register group with the pointer at 0.
@@ -338,7 +358,6 @@ module dvr_chain #(
   reg [NSRC*ERR_W-1:0] err_code_reg;
   reg [NSRC*TAG_W-1:0] err_tag_reg;
 
-  genvar go;
   genvar gp;
 
   // AGE
@@ -360,6 +379,9 @@ module dvr_chain #(
   end
 
   // SLOT PROGRESS
+  // A tag stays busy while a write of it waits in a port stage.
+  wire [NW*NSLOT-1:0] wr_busy;
+  reg [NSLOT-1:0] busy;
   reg [NSLOT-1:0] dest_done;
   reg [NSLOT-1:0] reads_done;
   reg [NSLOT-1:0] open;
@@ -369,6 +391,11 @@ module dvr_chain #(
   always @* begin : p_progress
     integer s;
     integer i;
+    integer p;
+    busy = tag_busy;
+    for (p = 0; p < NW; p = p + 1) begin
+      busy = busy | wr_busy[p*NSLOT+:NSLOT];
+    end
     for (s = 0; s < NSLOT; s = s + 1) begin
       dest_done[s]  = &closed_reg[s*NGRP+:NGRP];
       reads_done[s] = 1'b1;
@@ -381,219 +408,24 @@ module dvr_chain #(
     end
     open = valid_reg & ~dest_done;
     uncommitted = valid_reg & ~committed_reg;
-    retire = valid_reg & committed_reg & dest_done & reads_done & ~tag_busy;
+    retire = valid_reg & committed_reg & dest_done & reads_done & ~busy;
   end
 
-  // EMUL CODE
-  // Fractions, the mask layout and element 0 take one register.
-  function [EMUL_W-1:0] emul_code;
-    input [2:0] vlmul;
-    input [2:0] vsew;
-    input [2:0] eew;
-    input elem0;
-    reg [4:0] sum;
-    begin
-      sum = {{2{vlmul[2]}}, vlmul} + {3'b000, eew[1:0]} - {2'b00, vsew};
-      if (eew[2] || elem0 || sum[4] || (sum > 5'd3)) begin
-        emul_code = {EMUL_W{1'b0}};
-      end else begin
-        emul_code = sum[EMUL_W-1:0];
-      end
-    end
-  endfunction
-
-  // Fractional EMUL as log2 of its denominator, 0 for one register or more
-  function [FRAC_W-1:0] frac_code;
-    input [2:0] vlmul;
-    input [2:0] vsew;
-    input [2:0] eew;
-    input elem0;
-    reg [4:0] sum;
-    reg [4:0] magnitude;
-    begin
-      sum = {{2{vlmul[2]}}, vlmul} + {3'b000, eew[1:0]} - {2'b00, vsew};
-      magnitude = -sum;
-      if (eew[2] || elem0 || !sum[4] || (magnitude > 5'd3)) begin
-        frac_code = {FRAC_W{1'b0}};
-      end else begin
-        frac_code = magnitude[FRAC_W-1:0];
-      end
-    end
-  endfunction
-
-  // ISSUE CHECKS
+  // ISSUE
   wire iss_fire = s_iss_valid & s_iss_ready;
-  wire [NBODY-1:0] body_declared = {s_iss_vd_en, ~s_iss_vm, s_iss_src_en};
-  wire [NBODY*3-1:0] body_eew = {s_iss_vd_eew, EEW_1, s_iss_src_eew};
-  wire [NBODY-1:0] body_elem0 = {s_iss_vd_elem0, 1'b0, s_iss_src_elem0};
-  wire [NBODY*REG_W-1:0] body_reg = {s_iss_vd_reg, {REG_W{1'b0}}, s_iss_src_reg};
-  wire [NBODY-1:0] body_err_sew;
-  wire [NBODY-1:0] body_err_emul;
-  wire [NBODY-1:0] body_err_align;
-  wire [NBODY*PTR_W-1:0] body_lo;
-  wire [NBODY*PTR_W-1:0] body_hi;
-
-  generate
-    for (go = 0; go < NBODY; go = go + 1) begin : g_body
-      dvr_body #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_body (
-          .vsew(s_iss_vsew),
-          .vlmul(s_iss_vlmul),
-          .vl(s_iss_vl),
-          .vstart(s_iss_vstart),
-          .eew(body_eew[go*3+:3]),
-          .elem0(body_elem0[go]),
-          .is_dest(go == NSRC_ISS),
-          .base_reg(body_reg[go*REG_W+:REG_W]),
-          .err_sew(body_err_sew[go]),
-          .err_emul(body_err_emul[go]),
-          .err_align(body_err_align[go]),
-          .body_lo(body_lo[go*PTR_W+:PTR_W]),
-          .body_hi(body_hi[go*PTR_W+:PTR_W])
-      );
-    end
-  endgenerate
-
-  // VLMAX = VLEN >> (3 + vsew - log2 LMUL), a shift of 0 to 9
-  wire [3:0] vlmax_shift = 4'd3 + {2'b00, s_iss_vsew[1:0]} - {s_iss_vlmul[2], s_iss_vlmul};
-  wire [VL_W-1:0] vlmax = VLEN_VL >> vlmax_shift;
-
-  wire iss_err_vill = s_iss_vill | s_iss_vsew[2] | (s_iss_vlmul == VLMUL_RSV);
-  wire iss_err_sew = ((ELEN < 64) & (s_iss_vsew == VSEW_E64)) | |(body_declared & body_err_sew);
-  wire iss_err_emul = |(body_declared & body_err_emul);
-  wire iss_err_align = |(body_declared & body_err_align);
-  wire iss_err_vl = (s_iss_vl > vlmax);
-  wire iss_err_tag = (s_iss_tag != expected_reg);
-  wire iss_err_nonspec = ~s_iss_spec & |uncommitted;
+  wire [ERR_W-1:0] iss_code;
+  wire iss_ok;
   wire iss_err_undo;
-  reg [ERR_W-1:0] iss_code;
-
-  always @* begin
-    if (iss_err_vill) begin
-      iss_code = ERR_VILL;
-    end else if (iss_err_sew) begin
-      iss_code = ERR_SEW;
-    end else if (iss_err_emul) begin
-      iss_code = ERR_EMUL;
-    end else if (iss_err_align) begin
-      iss_code = ERR_ALIGN;
-    end else if (iss_err_vl) begin
-      iss_code = ERR_VL;
-    end else if (iss_err_tag) begin
-      iss_code = ERR_TAG;
-    end else if (iss_err_nonspec) begin
-      iss_code = ERR_NONSPEC;
-    end else if (iss_err_undo) begin
-      iss_code = ERR_UNDO;
-    end else begin
-      iss_code = ERR_NONE;
-    end
-  end
-
-  wire iss_ok = (iss_code == ERR_NONE);
-
-  // ISSUE SLOT CONTENTS
-  // A refused instruction keeps no operands and no destination, so it is
-  // complete at issue.
-  wire [PTR_W-1:0] iss_vd_lo = body_lo[NSRC_ISS*PTR_W+:PTR_W];
-  wire [PTR_W-1:0] iss_vd_hi = body_hi[NSRC_ISS*PTR_W+:PTR_W];
-  wire [NSRC_ISS-1:0] iss_op_xlane = {1'b0, s_iss_src_xlane};
-  wire [NSRC_ISS-1:0] iss_op_live = body_declared[NSRC_ISS-1:0] & {NSRC_ISS{iss_ok}};
-  wire [NSRC_ISS-1:0] iss_op_en = iss_op_live & ~iss_op_xlane;
-  wire [NSRC_ISS-1:0] iss_op_hold = iss_op_live & iss_op_xlane;
-  reg [NGRP-1:0] iss_closed;
-  reg [BYTE_W-1:0] iss_byte_lo;
-  reg [BYTE_W-1:0] iss_byte_hi;
-  reg [BYTE_W-1:0] iss_vl_wide;
-  reg [BYTE_W-1:0] iss_vstart_wide;
-
-  always @* begin : p_iss_slot
-    integer g;
-    for (g = 0; g < NGRP; g = g + 1) begin
-      iss_closed[g] = ~(iss_ok & s_iss_vd_en & (g >= iss_vd_lo) & (g < iss_vd_hi));
-    end
-
-    iss_vl_wide = {BYTE_W{1'b0}};
-    iss_vl_wide[VL_W-1:0] = s_iss_vl;
-    iss_vstart_wide = {BYTE_W{1'b0}};
-    iss_vstart_wide[VL_W-1:0] = s_iss_vstart;
-    if (s_iss_vd_elem0) begin
-      // Exactly the bytes of element 0
-      iss_byte_lo = {BYTE_W{1'b0}};
-      if (s_iss_vd_eew == EEW_1) begin
-        iss_byte_hi = BYTE_ONE;
-      end else begin
-        iss_byte_hi = BYTE_ONE << s_iss_vd_eew[1:0];
-      end
-    end else if (s_iss_vd_eew == EEW_1) begin
-      // Mask layout: every byte that holds a bit of the body
-      iss_byte_lo = iss_vstart_wide >> 3;
-      iss_byte_hi = (iss_vl_wide + 'd7) >> 3;
-    end else begin
-      iss_byte_lo = iss_vstart_wide << s_iss_vd_eew[1:0];
-      iss_byte_hi = iss_vl_wide << s_iss_vd_eew[1:0];
-    end
-  end
-
-  // Maps of the first two body groups of every operand
+  wire [PTR_W-1:0] iss_vd_lo;
+  wire [PTR_W-1:0] iss_vd_hi;
   wire [NSRC_ISS*WORD_W-1:0] iss_word;
-  wire [NSRC_ISS*BANK_W-1:0] iss_bank;
-  wire [ NSRC_ISS*ROW_W-1:0] iss_row;
-  wire [NSRC_ISS*WORD_W-1:0] iss_after_word;
-  wire [NSRC_ISS*BANK_W-1:0] iss_after_bank;
-  wire [ NSRC_ISS*ROW_W-1:0] iss_after_row;
-
-  generate
-    for (go = 0; go < NSRC_ISS; go = go + 1) begin : g_iss_map
-      wire [GRP_W-1:0] first = body_lo[go*PTR_W+:GRP_W];
-      wire [GRP_W-1:0] second = first + {{(GRP_W - 1) {1'b0}}, 1'b1};
-
-      dvr_map #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_first (
-          .base_reg(body_reg[go*REG_W+:REG_W]),
-          .group(first),
-          .word(iss_word[go*WORD_W+:WORD_W]),
-          .bank(iss_bank[go*BANK_W+:BANK_W]),
-          .row(iss_row[go*ROW_W+:ROW_W])
-      );
-
-      dvr_map #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_second (
-          .base_reg(body_reg[go*REG_W+:REG_W]),
-          .group(second),
-          .word(iss_after_word[go*WORD_W+:WORD_W]),
-          .bank(iss_after_bank[go*BANK_W+:BANK_W]),
-          .row(iss_after_row[go*ROW_W+:ROW_W])
-      );
-    end
-  endgenerate
 
   // READ LOOKUP
-  wire [NR-1:0] rd_take = rd_grant & rd_req;
+  // Only the slot and operand checks refuse a read at once. A read of
+  // another group than the operand's next one is arbitrated as a read of
+  // that group, so the range and order compares stay off the grant, and it
+  // is refused once granted. An operand read to its end waits on nothing.
+  wire [NR-1:0] rd_take = rd_grant & rd_req & ~rd_late;
   wire [NR*WORD_W-1:0] rd_after_word;
   wire [NR*BANK_W-1:0] rd_after_bank;
   wire [NR*ROW_W-1:0] rd_after_row;
@@ -608,20 +440,25 @@ module dvr_chain #(
       wire [PTR_W-1:0] lo = op_lo_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
-      wire ready = op_ready_reg[op] & ~drain_hold[tag];
+      wire ready = (op_ready_reg[op] | op_end_reg[op]) & ~drain_hold[tag];
       reg [ERR_W-1:0] code;
+      reg [ERR_W-1:0] late_code;
 
       always @* begin
         if (!valid_reg[tag]) begin
           code = ERR_NOTAG;
         end else if (!op_en_reg[op]) begin
           code = ERR_OPERAND;
-        end else if ((group_wide < lo) || (group_wide >= hi) || (ptr >= hi)) begin
-          code = ERR_RANGE;
-        end else if (group_wide != ptr) begin
-          code = ERR_ORDER;
         end else begin
           code = ERR_NONE;
+        end
+
+        if ((group_wide < lo) || (group_wide >= hi) || (ptr >= hi)) begin
+          late_code = ERR_RANGE;
+        end else if (group_wide != ptr) begin
+          late_code = ERR_ORDER;
+        end else begin
+          late_code = ERR_NONE;
         end
       end
 
@@ -647,7 +484,8 @@ module dvr_chain #(
       assign rd_req[gp] = lookup & (code == ERR_NONE) & ready;
       assign rd_hazard[gp] = lookup & (code == ERR_NONE) & ~ready;
       assign rd_drop[gp] = lookup & (code != ERR_NONE);
-      assign rd_err_code[gp*ERR_W+:ERR_W] = rd_drop[gp] ? code : ERR_NONE;
+      assign rd_late[gp] = lookup & (code == ERR_NONE) & (late_code != ERR_NONE);
+      assign rd_err_code[gp*ERR_W+:ERR_W] = rd_drop[gp] ? code : rd_late[gp] ? late_code : ERR_NONE;
       assign rd_bank[gp*BANK_W+:BANK_W] = op_bank_reg[op*BANK_W+:BANK_W];
       assign rd_row[gp*ROW_W+:ROW_W] = op_row_reg[op*ROW_W+:ROW_W];
       assign rd_age[gp*TAG_W+:TAG_W] = rank[tag*TAG_W+:TAG_W];
@@ -674,64 +512,56 @@ module dvr_chain #(
   assign lk_frac = op_frac_reg[xl_op*FRAC_W+:FRAC_W];
   assign lk_age = rank[xl_tag*TAG_W+:TAG_W];
 
-  // READ GRANT SELECT
-  // An operand is granted on one port at most, so the port's maps are
-  // picked with an AND-OR rather than a priority chain.
-  reg [NOPS-1:0] op_take;
-  reg [NOPS*WORD_W-1:0] op_take_word;
-  reg [NOPS*BANK_W-1:0] op_take_bank;
-  reg [NOPS*ROW_W-1:0] op_take_row;
+  // OLDEST OPEN TAG
+  // Taken from the slots of the next cycle, the one being issued included,
+  // but from this cycle's closed groups, so that no acceptance reaches the
+  // flop. It moves past a slot one cycle after the slot's last acceptance.
+  reg [NSLOT-1:0] open_next;
+  reg oldest_valid_next;
+  reg [TAG_W-1:0] oldest_tag_next;
+  reg oldest_valid_reg;
+  reg [TAG_W-1:0] oldest_tag_reg;
 
-  always @* begin : p_take
-    integer i;
-    integer p;
-    op_take = {NOPS{1'b0}};
-    op_take_word = {NOPS * WORD_W{1'b0}};
-    op_take_bank = {NOPS * BANK_W{1'b0}};
-    op_take_row = {NOPS * ROW_W{1'b0}};
-    for (i = 0; i < NOPS; i = i + 1) begin
-      for (p = 0; p < NR; p = p + 1) begin
-        op_take[i] = op_take[i] | rd_take_op[p*NOPS+i];
-        op_take_word[i*WORD_W+:WORD_W] = op_take_word[i*WORD_W+:WORD_W] |
-            ({WORD_W{rd_take_op[p*NOPS+i]}} & rd_after_word[p*WORD_W+:WORD_W]);
-        op_take_bank[i*BANK_W+:BANK_W] = op_take_bank[i*BANK_W+:BANK_W] |
-            ({BANK_W{rd_take_op[p*NOPS+i]}} & rd_after_bank[p*BANK_W+:BANK_W]);
-        op_take_row[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W] |
-            ({ROW_W{rd_take_op[p*NOPS+i]}} & rd_after_row[p*ROW_W+:ROW_W]);
+  always @* begin : p_oldest
+    integer r;
+    reg [TAG_W-1:0] probe;
+    open_next = open & ~kill_free;
+    if (iss_fire && iss_ok && s_iss_vd_en && (iss_vd_lo < iss_vd_hi)) begin
+      open_next[expected_reg] = 1'b1;
+    end
+    oldest_valid_next = 1'b0;
+    oldest_tag_next = {TAG_W{1'b0}};
+    for (r = NSLOT - 1; r >= 0; r = r - 1) begin
+      probe = head_reg + r[TAG_W-1:0];
+      if (open_next[probe]) begin
+        oldest_valid_next = 1'b1;
+        oldest_tag_next = probe;
       end
     end
   end
 
-  // WRITE CHECK
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      oldest_valid_reg <= 1'b0;
+    end else begin
+      oldest_valid_reg <= oldest_valid_next;
+    end
+    oldest_tag_reg <= oldest_tag_next;
+  end
+
+  assign m_wr_oldest_valid = oldest_valid_reg;
+  assign m_wr_oldest_tag = oldest_tag_reg;
+
+  // WRITE PORT STAGES
   wire [NW*WORD_W-1:0] wr_word;
-  reg  [ NW*ERR_W-1:0] wr_code;
+  wire [NW-1:0] wr_last;
+  wire [NW-1:0] wr_drop;
+  wire [NW*ERR_W-1:0] wr_code;
+  wire [NW*TAG_W-1:0] wr_drop_tag;
 
   generate
     for (gp = 0; gp < NW; gp = gp + 1) begin : g_wr
-      wire [TAG_W-1:0] tag = wr_tag[gp*TAG_W+:TAG_W];
-      wire [GRP_W-1:0] group = wr_group[gp*GRP_W+:GRP_W];
-      wire [PTR_W-1:0] group_wide = {1'b0, group};
-      wire waw;
-      wire war;
-      reg [ERR_W-1:0] code;
-
-      always @* begin
-        if (!valid_reg[tag]) begin
-          code = ERR_NOTAG;
-        end else if (!vd_en_reg[tag]) begin
-          code = ERR_OPERAND;
-        end else if ((group_wide < vd_lo_reg[tag*PTR_W+:PTR_W]) ||
-                     (group_wide >= vd_hi_reg[tag*PTR_W+:PTR_W])) begin
-          code = ERR_RANGE;
-        end else if (closed_reg[{tag, group}]) begin
-          code = ERR_CLOSED;
-        end else begin
-          code = ERR_NONE;
-        end
-        wr_code[gp*ERR_W+:ERR_W] = code;
-      end
-
-      dvr_map #(
+      dvr_wrport #(
           .VLEN(VLEN),
           .LANES(LANES),
           .BANKS(BANKS),
@@ -740,65 +570,62 @@ module dvr_chain #(
           .NW(NW),
           .UNDO_DEPTH(UNDO_DEPTH),
           .NREGS(NREGS)
-      ) u_map (
-          .base_reg(vd_base_reg[tag*REG_W+:REG_W]),
-          .group(group),
-          .word(wr_word[gp*WORD_W+:WORD_W]),
-          .bank(wr_bank[gp*BANK_W+:BANK_W]),
-          .row(wr_row[gp*ROW_W+:ROW_W])
-      );
-
-      dvr_hazard #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_hazard (
-          .word(wr_word[gp*WORD_W+:WORD_W]),
-          .older(older[tag*NSLOT+:NSLOT]),
+      ) u_wrport (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_wr_valid(s_wr_valid[gp]),
+          .s_wr_ready(s_wr_ready[gp]),
+          .s_wr_tag(s_wr_tag[gp*TAG_W+:TAG_W]),
+          .s_wr_group(s_wr_group[gp*GRP_W+:GRP_W]),
+          .s_wr_data(s_wr_data[gp*DLEN+:DLEN]),
+          .s_wr_elem_en(s_wr_elem_en[gp*DBYTES+:DBYTES]),
+          .s_wr_last(s_wr_last[gp]),
+          .valid(valid_reg),
+          .older(older),
+          .rank(rank),
+          .vd_en(vd_en_reg),
           .vd_base(vd_base_reg),
+          .vd_eew(vd_eew_reg),
+          .vd_lo(vd_lo_reg),
+          .vd_hi(vd_hi_reg),
+          .vd_byte_lo(vd_byte_lo_reg),
+          .vd_byte_hi(vd_byte_hi_reg),
           .closed(closed_reg),
-          .op_en(op_war),
+          .op_war(op_war),
           .op_base(op_base_reg),
           .op_ptr(op_ptr_reg),
           .op_hi(op_hi_reg),
-          .dest_hit(waw),
-          .read_hit(war)
+          .oldest_valid(oldest_valid_reg),
+          .oldest_tag(oldest_tag_reg),
+          .kill_free(kill_free),
+          .write_hold(write_hold),
+          .drain_hold(drain_hold),
+          .wr_req(wr_req[gp]),
+          .wr_tag(wr_tag[gp*TAG_W+:TAG_W]),
+          .wr_group(wr_group[gp*GRP_W+:GRP_W]),
+          .wr_last(wr_last[gp]),
+          .wr_word(wr_word[gp*WORD_W+:WORD_W]),
+          .wr_bank(wr_bank[gp*BANK_W+:BANK_W]),
+          .wr_row(wr_row[gp*ROW_W+:ROW_W]),
+          .wr_age(wr_age[gp*TAG_W+:TAG_W]),
+          .wr_be(wr_be[gp*DBYTES+:DBYTES]),
+          .wr_data(wr_data[gp*DLEN+:DLEN]),
+          .wr_accept(wr_accept[gp]),
+          .wr_drop(wr_drop[gp]),
+          .wr_drop_code(wr_code[gp*ERR_W+:ERR_W]),
+          .wr_drop_tag(wr_drop_tag[gp*TAG_W+:TAG_W]),
+          .busy(wr_busy[gp*NSLOT+:NSLOT]),
+          .accept_valid(m_wr_accept[gp]),
+          .accept_tag(m_wr_accept_tag[gp*TAG_W+:TAG_W]),
+          .accept_group(m_wr_accept_group[gp*GRP_W+:GRP_W])
       );
-
-      dvr_byteen #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_byteen (
-          .eew(vd_eew_reg[tag*3+:3]),
-          .byte_lo(vd_byte_lo_reg[tag*BYTE_W+:BYTE_W]),
-          .byte_hi(vd_byte_hi_reg[tag*BYTE_W+:BYTE_W]),
-          .group(group),
-          .elem_en(wr_elem_en[gp*DBYTES+:DBYTES]),
-          .be(wr_be[gp*DBYTES+:DBYTES])
-      );
-
-      wire check = rst_n & wr_valid[gp];
-
-      assign wr_req[gp] = check & (code == ERR_NONE) & ~waw & ~war & ~write_hold & ~drain_hold[tag];
-      assign wr_drop[gp] = check & (code != ERR_NONE);
-      assign wr_age[gp*TAG_W+:TAG_W] = rank[tag*TAG_W+:TAG_W];
     end
   endgenerate
 
   // LOAD PORT
-  // A tag takes a buffer entry only while one more stays free for every open
-  // slot older than it, so a younger load never takes what an older one needs.
+  // A tag takes a buffer entry only while more stay free than are kept for
+  // the open slots older than it: two for the oldest of them, so that the
+  // oldest open load returns a group per cycle, and one for every other.
   reg [NSLOT-1:0] tb_room;
 
   always @* begin : p_tb_room
@@ -806,7 +633,7 @@ module dvr_chain #(
     integer s;
     reg [3:0] reserved;
     for (t = 0; t < NSLOT; t = t + 1) begin
-      reserved = 4'd0;
+      reserved = {3'd0, |(open & older[t*NSLOT+:NSLOT])};
       for (s = 0; s < NSLOT; s = s + 1) begin
         reserved = reserved + {3'd0, open[s] & older[t*NSLOT+s]};
       end
@@ -921,6 +748,32 @@ module dvr_chain #(
 
   assign tb_clear = tb_flag & ~tb_drain & {TB_DEPTH{~write_hold}};
 
+  // LOAD ACCEPTANCE
+  // A return of a tag killed in the cycle it leaves is dropped in its queue
+  // and not reported.
+  reg ld_accept_reg;
+  reg ld_accept_next;
+
+  always @* begin : p_ld_accept
+    integer e;
+    ld_accept_next = 1'b0;
+    for (e = 0; e < TB_DEPTH; e = e + 1) begin
+      if (tb_leave[e] && tb_valid[e] && !kill_free[tb_tag[e*TAG_W+:TAG_W]]) begin
+        ld_accept_next = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ld_accept_reg <= 1'b0;
+    end else begin
+      ld_accept_reg <= ld_accept_next;
+    end
+  end
+
+  assign m_ld_accept = ld_accept_reg & rst_n;
+
   // READ READINESS
   // Every operand's next group is checked for RAW a cycle ahead, both for a
   // pointer that stays and for one that moves on this cycle's grant.
@@ -964,6 +817,96 @@ module dvr_chain #(
 
   assign raw_ok = raw_clear & {XL_REQS{~drain_hold[raw_tag]}};
 
+  // SLOT CONTENTS
+  dvr_slots #(
+      .VLEN(VLEN),
+      .LANES(LANES),
+      .BANKS(BANKS),
+      .ELEN(ELEN),
+      .NR(NR),
+      .NW(NW),
+      .UNDO_DEPTH(UNDO_DEPTH),
+      .NREGS(NREGS)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .iss_fire(iss_fire),
+      .s_iss_tag(s_iss_tag),
+      .s_iss_spec(s_iss_spec),
+      .s_iss_vsew(s_iss_vsew),
+      .s_iss_vlmul(s_iss_vlmul),
+      .s_iss_vill(s_iss_vill),
+      .s_iss_vl(s_iss_vl),
+      .s_iss_vstart(s_iss_vstart),
+      .s_iss_vm(s_iss_vm),
+      .s_iss_src_en(s_iss_src_en),
+      .s_iss_src_reg(s_iss_src_reg),
+      .s_iss_src_eew(s_iss_src_eew),
+      .s_iss_src_xlane(s_iss_src_xlane),
+      .s_iss_src_elem0(s_iss_src_elem0),
+      .s_iss_vd_en(s_iss_vd_en),
+      .s_iss_vd_reg(s_iss_vd_reg),
+      .s_iss_vd_eew(s_iss_vd_eew),
+      .s_iss_vd_elem0(s_iss_vd_elem0),
+      .expected_reg(expected_reg),
+      .uncommitted(uncommitted),
+      .iss_err_undo(iss_err_undo),
+      .iss_code(iss_code),
+      .iss_ok(iss_ok),
+      .iss_vd_lo(iss_vd_lo),
+      .iss_vd_hi(iss_vd_hi),
+      .iss_word(iss_word),
+      .ready_issue(ready_issue),
+      .rd_take_op(rd_take_op),
+      .rd_after_word(rd_after_word),
+      .rd_after_bank(rd_after_bank),
+      .rd_after_row(rd_after_row),
+      .ready_stay(ready_stay),
+      .ready_take(ready_take),
+      .wr_tag(wr_tag),
+      .wr_group(wr_group),
+      .wr_last(wr_last),
+      .wr_req(wr_req),
+      .wr_accept(wr_accept),
+      .tb_valid(tb_valid),
+      .tb_tag(tb_tag),
+      .tb_group(tb_group),
+      .tb_last(tb_last),
+      .tb_leave(tb_leave),
+      .ld_push(ld_push),
+      .ld_tag(ld_tag),
+      .ld_group(ld_group),
+      .ld_last(ld_last),
+      .rel_valid(rel_valid),
+      .rel_tag(rel_tag),
+      .rel_opnd(rel_opnd),
+      .vd_en_reg(vd_en_reg),
+      .vd_base_reg(vd_base_reg),
+      .vd_eew_reg(vd_eew_reg),
+      .vd_lo_reg(vd_lo_reg),
+      .vd_hi_reg(vd_hi_reg),
+      .vd_byte_lo_reg(vd_byte_lo_reg),
+      .vd_byte_hi_reg(vd_byte_hi_reg),
+      .closed_reg(closed_reg),
+      .ld_last_reg(ld_last_reg),
+      .op_en_reg(op_en_reg),
+      .op_base_reg(op_base_reg),
+      .op_lo_reg(op_lo_reg),
+      .op_hi_reg(op_hi_reg),
+      .op_ptr_reg(op_ptr_reg),
+      .op_word_reg(op_word_reg),
+      .op_bank_reg(op_bank_reg),
+      .op_row_reg(op_row_reg),
+      .op_after_word_reg(op_after_word_reg),
+      .op_ready_reg(op_ready_reg),
+      .op_end_reg(op_end_reg),
+      .op_xlane_reg(op_xlane_reg),
+      .op_hold_reg(op_hold_reg),
+      .op_eew_reg(op_eew_reg),
+      .op_emul_reg(op_emul_reg),
+      .op_frac_reg(op_frac_reg)
+  );
+
   // COMMIT
   wire cmt_oldest = uncommitted[s_cmt_tag] & ~|(uncommitted & older[s_cmt_tag*NSLOT+:NSLOT]);
   wire cmt_clash;
@@ -977,115 +920,16 @@ module dvr_chain #(
   reg [NSLOT-1:0] spec_next;
   reg [TAG_W-1:0] expected_next;
   reg [TAG_W-1:0] head_next;
-  reg [NSLOT-1:0] vd_en_next;
-  reg [NSLOT*REG_W-1:0] vd_base_next;
-  reg [NSLOT*3-1:0] vd_eew_next;
-  reg [NSLOT*PTR_W-1:0] vd_lo_next;
-  reg [NSLOT*PTR_W-1:0] vd_hi_next;
-  reg [NSLOT*BYTE_W-1:0] vd_byte_lo_next;
-  reg [NSLOT*BYTE_W-1:0] vd_byte_hi_next;
-  reg [NSLOT*NGRP-1:0] closed_next;
-  reg [NSLOT*NGRP-1:0] ld_last_next;
-  reg [NOPS-1:0] op_en_next;
-  reg [NOPS*REG_W-1:0] op_base_next;
-  reg [NOPS*PTR_W-1:0] op_lo_next;
-  reg [NOPS*PTR_W-1:0] op_hi_next;
-  reg [NOPS*PTR_W-1:0] op_ptr_next;
-  reg [NOPS*WORD_W-1:0] op_word_next;
-  reg [NOPS*BANK_W-1:0] op_bank_next;
-  reg [NOPS*ROW_W-1:0] op_row_next;
-  reg [NOPS*WORD_W-1:0] op_after_word_next;
-  reg [NOPS*BANK_W-1:0] op_after_bank_next;
-  reg [NOPS*ROW_W-1:0] op_after_row_next;
-  reg [NOPS-1:0] op_ready_next;
-  reg [NOPS-1:0] op_xlane_next;
-  reg [NOPS-1:0] op_hold_next;
-  reg [NOPS*3-1:0] op_eew_next;
-  reg [NOPS*EMUL_W-1:0] op_emul_next;
-  reg [NOPS*FRAC_W-1:0] op_frac_next;
 
   always @* begin : p_next
-    integer p;
-    integer e;
-    integer o;
-    integer i;
-    reg [TAG_W-1:0] close_tag;
-    reg [OPS_W-1:0] fill_op;
-    reg [EMUL_W-1:0] iss_op_emul;
-
-    fill_op = {OPS_W{1'b0}};
-    iss_op_emul = {EMUL_W{1'b0}};
     valid_next = valid_reg & ~retire;
     committed_next = committed_reg;
     spec_next = spec_reg;
     expected_next = expected_reg;
-    vd_en_next = vd_en_reg;
-    vd_base_next = vd_base_reg;
-    vd_eew_next = vd_eew_reg;
-    vd_lo_next = vd_lo_reg;
-    vd_hi_next = vd_hi_reg;
-    vd_byte_lo_next = vd_byte_lo_reg;
-    vd_byte_hi_next = vd_byte_hi_reg;
-    closed_next = closed_reg;
-    ld_last_next = ld_last_reg;
-    op_en_next = op_en_reg;
-    op_base_next = op_base_reg;
-    op_lo_next = op_lo_reg;
-    op_hi_next = op_hi_reg;
-    op_ptr_next = op_ptr_reg;
-    op_word_next = op_word_reg;
-    op_bank_next = op_bank_reg;
-    op_row_next = op_row_reg;
-    op_after_word_next = op_after_word_reg;
-    op_after_bank_next = op_after_bank_reg;
-    op_after_row_next = op_after_row_reg;
-    op_ready_next = op_ready_reg;
-    op_xlane_next = op_xlane_reg;
-    op_hold_next = op_hold_reg;
-    op_eew_next = op_eew_reg;
-    op_emul_next = op_emul_reg;
-    op_frac_next = op_frac_reg;
 
     // Commit
     if (cmt_ok) begin
       committed_next[s_cmt_tag] = 1'b1;
-    end
-
-    // Read grants shift the operand's maps
-    for (i = 0; i < NOPS; i = i + 1) begin
-      if (op_take[i]) begin
-        op_ptr_next[i*PTR_W+:PTR_W] = op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE;
-        op_word_next[i*WORD_W+:WORD_W] = op_after_word_reg[i*WORD_W+:WORD_W];
-        op_bank_next[i*BANK_W+:BANK_W] = op_after_bank_reg[i*BANK_W+:BANK_W];
-        op_row_next[i*ROW_W+:ROW_W] = op_after_row_reg[i*ROW_W+:ROW_W];
-        op_after_word_next[i*WORD_W+:WORD_W] = op_take_word[i*WORD_W+:WORD_W];
-        op_after_bank_next[i*BANK_W+:BANK_W] = op_take_bank[i*BANK_W+:BANK_W];
-        op_after_row_next[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W];
-      end
-      op_ready_next[i] = op_take[i] ? ready_take[i] : ready_stay[i];
-    end
-
-    // Closing writes and returns
-    for (p = 0; p < NW; p = p + 1) begin
-      close_tag = wr_tag[p*TAG_W+:TAG_W];
-      if (wr_accept[p] && wr_req[p] && wr_last[p]) begin
-        closed_next[{close_tag, wr_group[p*GRP_W+:GRP_W]}] = 1'b1;
-      end
-    end
-    for (e = 0; e < TB_DEPTH; e = e + 1) begin
-      close_tag = tb_tag[e*TAG_W+:TAG_W];
-      if (tb_leave[e] && tb_valid[e] && tb_last[e]) begin
-        closed_next[{close_tag, tb_group[e*GRP_W+:GRP_W]}] = 1'b1;
-      end
-    end
-    if (ld_push && ld_last) begin
-      ld_last_next[{ld_tag, ld_group}] = 1'b1;
-    end
-
-    // Cross-lane release. An issue into the same slot in this cycle comes
-    // after it and keeps its own hold.
-    if (rel_valid) begin
-      op_hold_next[{rel_tag, rel_opnd}] = 1'b0;
     end
 
     // Issue into the expected slot
@@ -1094,41 +938,6 @@ module dvr_chain #(
       committed_next[expected_reg] = 1'b0;
       spec_next[expected_reg] = s_iss_spec;
       expected_next = expected_reg + 1'b1;
-      vd_en_next[expected_reg] = iss_ok & s_iss_vd_en;
-      vd_base_next[expected_reg*REG_W+:REG_W] = s_iss_vd_reg;
-      vd_eew_next[expected_reg*3+:3] = s_iss_vd_eew;
-      vd_lo_next[expected_reg*PTR_W+:PTR_W] = iss_vd_lo;
-      vd_hi_next[expected_reg*PTR_W+:PTR_W] = iss_vd_hi;
-      vd_byte_lo_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_lo;
-      vd_byte_hi_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_hi;
-      closed_next[expected_reg*NGRP+:NGRP] = iss_closed;
-      ld_last_next[expected_reg*NGRP+:NGRP] = {NGRP{1'b0}};
-      for (o = 0; o < NSRC_ISS; o = o + 1) begin
-        fill_op = {expected_reg, o[OPND_W-1:0]};
-        iss_op_emul = emul_code(s_iss_vlmul, s_iss_vsew, body_eew[o*3+:3], body_elem0[o]);
-        op_en_next[fill_op] = iss_op_en[o];
-        op_xlane_next[fill_op] = iss_op_hold[o];
-        op_hold_next[fill_op] = iss_op_hold[o];
-        op_base_next[fill_op*REG_W+:REG_W] = body_reg[o*REG_W+:REG_W];
-        op_eew_next[fill_op*3+:3] = body_eew[o*3+:3];
-        op_emul_next[fill_op*EMUL_W+:EMUL_W] = iss_op_emul;
-        op_frac_next[fill_op*FRAC_W+:FRAC_W] =
-            frac_code(s_iss_vlmul, s_iss_vsew, body_eew[o*3+:3], body_elem0[o]);
-        op_lo_next[fill_op*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
-        op_hi_next[fill_op*PTR_W+:PTR_W] = body_hi[o*PTR_W+:PTR_W];
-        op_ptr_next[fill_op*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
-        if (iss_op_xlane[o]) begin
-          op_hi_next[fill_op*PTR_W+:PTR_W]  = REG_GROUPS << iss_op_emul;
-          op_ptr_next[fill_op*PTR_W+:PTR_W] = {PTR_W{1'b0}};
-        end
-        op_word_next[fill_op*WORD_W+:WORD_W] = iss_word[o*WORD_W+:WORD_W];
-        op_bank_next[fill_op*BANK_W+:BANK_W] = iss_bank[o*BANK_W+:BANK_W];
-        op_row_next[fill_op*ROW_W+:ROW_W] = iss_row[o*ROW_W+:ROW_W];
-        op_after_word_next[fill_op*WORD_W+:WORD_W] = iss_after_word[o*WORD_W+:WORD_W];
-        op_after_bank_next[fill_op*BANK_W+:BANK_W] = iss_after_bank[o*BANK_W+:BANK_W];
-        op_after_row_next[fill_op*ROW_W+:ROW_W] = iss_after_row[o*ROW_W+:ROW_W];
-        op_ready_next[fill_op] = ready_issue[o];
-      end
     end
 
     // Kill frees T and every younger slot and expects T next
@@ -1187,11 +996,12 @@ module dvr_chain #(
       err_code_next[SRC_LOAD*ERR_W+:ERR_W] = ld_code;
       err_tag_next[SRC_LOAD*TAG_W+:TAG_W] = ld_tag;
     end
+    // The stages leave out refusals of killed tags themselves
     for (p = 0; p < NW; p = p + 1) begin
-      if (wr_drop[p] && !kill_free[wr_tag[p*TAG_W+:TAG_W]]) begin
+      if (wr_drop[p]) begin
         err_valid_next[SRC_WRITE+p] = 1'b1;
         err_code_next[(SRC_WRITE+p)*ERR_W+:ERR_W] = wr_code[p*ERR_W+:ERR_W];
-        err_tag_next[(SRC_WRITE+p)*TAG_W+:TAG_W] = wr_tag[p*TAG_W+:TAG_W];
+        err_tag_next[(SRC_WRITE+p)*TAG_W+:TAG_W] = wr_drop_tag[p*TAG_W+:TAG_W];
       end
     end
   end
@@ -1204,14 +1014,6 @@ module dvr_chain #(
       spec_reg <= {NSLOT{1'b0}};
       expected_reg <= {TAG_W{1'b0}};
       head_reg <= {TAG_W{1'b0}};
-      vd_en_reg <= {NSLOT{1'b0}};
-      closed_reg <= {NSLOT * NGRP{1'b1}};
-      ld_last_reg <= {NSLOT * NGRP{1'b0}};
-      op_en_reg <= {NOPS{1'b0}};
-      op_ptr_reg <= {NOPS * PTR_W{1'b0}};
-      op_ready_reg <= {NOPS{1'b0}};
-      op_xlane_reg <= {NOPS{1'b0}};
-      op_hold_reg <= {NOPS{1'b0}};
       err_valid_reg <= {NSRC{1'b0}};
     end else begin
       valid_reg <= valid_next;
@@ -1219,40 +1021,14 @@ module dvr_chain #(
       spec_reg <= spec_next;
       expected_reg <= expected_next;
       head_reg <= head_next;
-      vd_en_reg <= vd_en_next;
-      closed_reg <= closed_next;
-      ld_last_reg <= ld_last_next;
-      op_en_reg <= op_en_next;
-      op_ptr_reg <= op_ptr_next;
-      op_ready_reg <= op_ready_next;
-      op_xlane_reg <= op_xlane_next;
-      op_hold_reg <= op_hold_next;
       err_valid_reg <= err_valid_next;
     end
   end
 
   // PAYLOADS
   always @(posedge clk) begin
-    vd_base_reg <= vd_base_next;
-    vd_eew_reg <= vd_eew_next;
-    vd_lo_reg <= vd_lo_next;
-    vd_hi_reg <= vd_hi_next;
-    vd_byte_lo_reg <= vd_byte_lo_next;
-    vd_byte_hi_reg <= vd_byte_hi_next;
-    op_base_reg <= op_base_next;
-    op_eew_reg <= op_eew_next;
-    op_emul_reg <= op_emul_next;
-    op_frac_reg <= op_frac_next;
-    op_lo_reg <= op_lo_next;
-    op_hi_reg <= op_hi_next;
-    op_word_reg <= op_word_next;
-    op_bank_reg <= op_bank_next;
-    op_row_reg <= op_row_next;
-    op_after_word_reg <= op_after_word_next;
-    op_after_bank_reg <= op_after_bank_next;
-    op_after_row_reg <= op_after_row_next;
     err_code_reg <= err_code_next;
-    err_tag_reg <= err_tag_next;
+    err_tag_reg  <= err_tag_next;
   end
 
   // OUTPUTS
@@ -1344,7 +1120,7 @@ module dvr_chain #(
       .rb_done(rb_done),
       .drain_busy(drain_busy),
       .tag_held(tag_held),
-      .tag_busy(tag_busy),
+      .tag_busy(busy),
       .perf_iss_undo_stall(perf_iss_undo_stall)
   );
 

@@ -45,14 +45,17 @@
   longint rate_far;
   longint rate_double;
   longint rate_held_urgent;
+  longint rate_ready_wrong[2];  // cycles with the ready low where it must be high, and high where low
 
-  function automatic void rate_xl_cycle(instr_c ins, bit urgent, string name);
+  function automatic void rate_xl_cycle(instr_c ins, int rd_wait, string name);
     int group;
     bit two;
     bit same;
     bit near;
     bit gap;
+    bit urgent;
     bit expect_ready;
+    urgent = rd_wait >= NR;
     gap = rate_gap;
     rate_gap = 0;
     if (!s_xl_valid) return;
@@ -65,9 +68,10 @@
     near = rate_prev == ins && rate_held >= 0 &&
         (group == rate_held || group == rate_held - 1 || (group == rate_held + 1 && !two));
     expect_ready = !gap && !urgent;
-    if (s_xl_ready != expect_ready)
+    if (s_xl_ready != expect_ready) rate_ready_wrong[expect_ready]++;
+    if (s_xl_ready != expect_ready && rate_ready_wrong[expect_ready] == 1)
       fail($sformatf(
-           "%s: s_xl_ready %0d at cycle %0d for the %s window at index %0d (group %0d%s, held %0d), expected %0d: %s",
+           "%s: s_xl_ready %0d at cycle %0d for the %s window at index %0d (group %0d%s, held %0d), expected %0d: %s (longest read-port wait %0d cycles)",
            name,
            s_xl_ready,
            now + 1,
@@ -78,7 +82,8 @@
            rate_held,
            expect_ready,
            gap ? "the last window took two groups of one bank in the cycle before" :
-               urgent ? "a read-port request has waited NR cycles" : "the operand is written"
+               urgent ? "a read-port request has waited NR cycles" : "the operand is written",
+           rd_wait
            ));
     if (urgent && !s_xl_ready) rate_held_urgent++;
     if (!s_xl_ready) return;
@@ -90,6 +95,14 @@
     end
     rate_prev = ins;
     rate_held = group + two;
+  endfunction
+
+  function automatic void rate_ready_summary(string name);
+    $display("CHECK %s %s: s_xl_ready low in %0d cycles where it must be high, high in %0d where it must be low",
+             name, cfg_name, rate_ready_wrong[1], rate_ready_wrong[0]);
+    if (rate_ready_wrong[1] + rate_ready_wrong[0] > 1)
+      fail($sformatf("%s: s_xl_ready against the rule in %0d cycles, the first reported above", name,
+                     rate_ready_wrong[1] + rate_ready_wrong[0]));
   endfunction
 
   // GATHER RATE
@@ -151,6 +164,7 @@
     $display("PERF xlane_gather %s: windows %0d cycles %0d (%0.3f per cycle), far %0d, same-bank %0d",
              cfg_name, rate_windows, cycles,
              (cycles != 0) ? real'(rate_windows) / real'(cycles) : 0.0, rate_far, rate_double);
+    rate_ready_summary("xlane_gather_rate");
     if (rate_far == 0) fail("xlane_gather_rate took no far window");
     if (cycles != rate_windows + rate_double)
       fail($sformatf(
@@ -164,10 +178,9 @@
 
   // CROSS-LANE AGAINST THE READ PORTS
   // A gather at full rate whose every window names bank B, against readers
-  // on every read port whose groups all lie in bank B. The reads are handed
-  // out in batches, so all ports start waiting in one cycle behind the
-  // cross-lane port. Each read must still be granted in one of its first
-  // 2 x NR eligible cycles.
+  // on every read port whose groups all lie in bank B. All ports start
+  // waiting in one cycle behind the cross-lane port. Each read must still be
+  // granted in one of its first 2 x NR eligible cycles.
   int rate_rd_busy[8];
   int rate_rd_wait[8];
   int rate_rd_longest;
@@ -175,20 +188,20 @@
   longint rate_rd_hazard;
   longint rate_urgent_cycles;
 
-  // whether a read-port request has waited NR cycles, then the waits
-  // updated with this cycle's grants
-  function automatic bit rate_rd_cycle(string name);
-    bit urgent;
-    urgent = 0;
+  // the longest wait of a read-port request before this cycle, then the
+  // waits updated with this cycle's grants
+  function automatic int rate_rd_cycle(string name);
+    int longest;
+    longest = 0;
     for (int p = 0; p < NR; p++) begin
       if (!s_rd_valid[p]) rate_rd_busy[p] = 0;
       else if (!rate_rd_busy[p]) begin
         rate_rd_busy[p] = 1;
         rate_rd_wait[p] = 0;
       end
-      if (rate_rd_busy[p] && rate_rd_wait[p] >= NR) urgent = 1;
+      if (rate_rd_busy[p] && rate_rd_wait[p] > longest) longest = rate_rd_wait[p];
     end
-    if (urgent) rate_urgent_cycles++;
+    if (longest >= NR) rate_urgent_cycles++;
     for (int p = 0; p < NR; p++) begin
       if (!rate_rd_busy[p]) continue;
       if (s_rd_ready[p]) begin
@@ -209,7 +222,7 @@
         rate_rd_wait[p]++;
       end
     end
-    return urgent;
+    return longest;
   endfunction
 
   // single-group reader of vs1, vs2, vs3 and, where v0 lies in the bank, the mask
@@ -241,42 +254,34 @@
     return 0;
   endfunction
 
-  function automatic bit rate_ports_idle();
-    foreach (env.rp[p]) if (!env.rp[p].idle()) return 0;
-    return 1;
-  endfunction
-
-  task automatic test_xlane_bound();
+  // One round: a gather and seven readers. The reads go out together once
+  // the gather runs at full rate, and the gather ends after the last read.
+  task automatic rate_bound_round(int bank, ref int cycles);
     instr_c gather;
-    instr_c waiting[$];
-    instr_c reading[$];
-    instr_c ins;
-    int bank;
-    int total;
-    int made;
-    int port;
+    instr_c readers[$];
     int group;
+    int port;
     int start;
-    int cycles;
-    int batches;
+    int rd_wait;
     bit two;
     bit same;
-    bit urgent;
     int picks[$];
-    init_regs();
-    env.set_idle(0, 0, 0);
-    env.core.slow_cmt_pct = 0;
-    env.core.cmt_min = 1;
-    env.core.cmt_max = 4;
-    bank = 0;
-    total = (cfg_name == "large") ? 150 : 300;
 
     // the gather reads v8 at SEW 32 and LMUL 8, and every window names the bank
     gather = new_instr(K_READ, 2, 3, vlmax_of(2, 3));
     gather.src_en[1] = 1;
     gather.src_xlane[1] = 1;
     gather.src_reg[1] = 8;
-    xl_issue(gather);
+    gather.manual = 1;
+    gather.intent = 0;
+    gather.spec = 1;
+    gather.reads_left = 1;
+    push(gather);
+    for (int k = 0; k < 7; k++) begin
+      readers.push_back(rate_bank_reader(bank));
+      push(readers[k]);
+    end
+    wait_issued();
     for (int i = 0; i < gather.vl; i++) begin
       rate_window(gather, 1, i, group, two, same);
       if (rate_bank(8, group) == bank || (two && rate_bank(8, group + 1) == bank))
@@ -285,58 +290,60 @@
     xl_settle();
 
     phase = "cross-lane against the read ports";
-    made = 0;
-    port = 0;
-    batches = 0;
     start = now + 1;
-    for (int left = rate_wait_limit * 4; made < total || reading.size() != 0 ||
-         waiting.size() != 0; left--) begin
-      if (left == 0) rate_stop("readers not done");
-
-      // readers
-      while (made < total && waiting.size() + reading.size() < 7) begin
-        ins = rate_bank_reader(bank);
-        env.core.prog.push_back(ins);
-        waiting.push_back(ins);
-        made++;
-      end
-      if (rate_ports_idle() && waiting.size() != 0 && waiting[0].seq >= 0) begin
-        while (waiting.size() != 0 && waiting[0].seq >= 0) begin
-          ins = waiting.pop_front();
-          ins.bodies();
+    port = 0;
+    for (int left = rate_wait_limit; readers.size() != 0; left--) begin
+      if (left == 0) rate_stop("reads not done");
+      while (xl.q.size() < 4) xl.push(gather, 1, picks[rnd_range(0, picks.size()-1)], 0);
+      if (now + 1 == start + 4) begin
+        foreach (readers[k]) begin
+          readers[k].bodies();
           for (int o = 0; o < 4; o++) begin
-            if (ins.hi[o] < ins.lo[o]) continue;
-            env.rp[port].push_raw(ins.tag, o, ins.lo[o], 0);
+            if (readers[k].hi[o] < readers[k].lo[o]) continue;
+            env.rp[port].push_raw(readers[k].tag, o, readers[k].lo[o], 0);
             port = (port + 1) % NR;
           end
-          reading.push_back(ins);
         end
-        batches++;
       end
-      for (int k = reading.size() - 1; k >= 0; k--)
-      if (!rate_port_holds(reading[k].tag)) begin
-        reading[k].reads_left = 0;
-        reading[k].finished = 1;
-        reading.delete(k);
-      end
-
-      // windows
-      while (xl.q.size() < 4) xl.push(gather, 1, picks[rnd_range(0, picks.size()-1)], 0);
-
+      if (now + 1 > start + 4)
+        for (int k = readers.size() - 1; k >= 0; k--)
+        if (!rate_port_holds(readers[k].tag)) begin
+          readers[k].reads_left = 0;
+          readers[k].finished = 1;
+          readers.delete(k);
+        end
       tick(1);
-      urgent = rate_rd_cycle("xlane_bound");
-      rate_xl_cycle(gather, urgent, "xlane_bound");
+      rd_wait = rate_rd_cycle("xlane_bound");
+      rate_xl_cycle(gather, rd_wait, "xlane_bound");
     end
-    cycles = now + 1 - start;
+    cycles += now + 1 - start;
     xl.push(gather, 1, picks[0], 1);
     xl_wait("last window");
     xl_finish(gather);
-    wait_idle("cross-lane against the read ports");
+    wait_idle("round against the read ports");
+  endtask
+
+  task automatic test_xlane_bound();
+    int bank;
+    int rounds;
+    int cycles;
+    init_regs();
+    env.set_idle(0, 0, 0);
+    env.core.slow_cmt_pct = 0;
+    env.core.cmt_min = 1;
+    env.core.cmt_max = 4;
+    rounds = 40;
+    cycles = 0;
+    for (int r = 0; r < rounds; r++) begin
+      bank = r % BANKS;
+      rate_bound_round(bank, cycles);
+    end
 
     $display(
-        "PERF xlane_bound %s: %0d windows in %0d cycles, %0d read grants in bank %0d in %0d batches, longest read wait %0d cycles (bound 2 x NR = %0d), %0d cycles with a read waiting NR cycles or more, cross-lane request held by it %0d cycles, %0d read cycles held by a hazard",
-        cfg_name, rate_windows, cycles, rate_rd_grants, bank, batches, rate_rd_longest, 2 * NR,
+        "PERF xlane_bound %s: %0d windows in %0d cycles, %0d read grants in %0d rounds, longest read wait %0d cycles (bound 2 x NR = %0d), %0d cycles with a read waiting NR cycles or more, cross-lane request held by it %0d cycles, %0d read cycles held by a hazard",
+        cfg_name, rate_windows, cycles, rate_rd_grants, rounds, rate_rd_longest, 2 * NR,
         rate_urgent_cycles, rate_held_urgent, rate_rd_hazard);
+    rate_ready_summary("xlane_bound");
     if (rate_rd_grants == 0) fail("xlane_bound: no read granted");
     if (rate_rd_longest < NR)
       fail($sformatf("xlane_bound: the longest read wait was %0d cycles, no read waited NR cycles",

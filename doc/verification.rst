@@ -350,12 +350,13 @@ the architecture give.
   ``s_xl_ready`` must be high, except in the cycle after a far window whose
   two groups lie in one bank, where it must be low. The test prints the
   windows taken and the cycles from the first request to the last take.
-- ``xlane_bound`` runs at the ELEN 32 build. Every window of a full-rate
-  gather names one bank, and readers on all three read ports read only
-  groups of that bank. The reads are handed out in batches, so all ports
-  begin to wait in the same cycle. A read must be granted in one of its
-  first 2 x NR eligible cycles, and ``s_xl_ready`` must be low exactly while
-  a read has waited NR cycles. The test prints the longest wait and fails
+- ``xlane_bound`` runs at the ELEN 32 build in rounds of one gather and
+  seven readers. Every window of the gather names one bank, and the readers
+  read only groups of that bank, through all three read ports. The reads of
+  a round go out in one cycle while the gather runs at full rate, so all
+  ports begin to wait together. A read must be granted in one of its first
+  2 x NR eligible cycles, and ``s_xl_ready`` must be low exactly while a
+  read has waited NR cycles. The test prints the longest wait and fails
   when no read waited NR cycles.
 - ``save_rate`` issues as many speculative writers as the undo sub-log of
   one bank takes and closes their groups in other banks. It then offers a

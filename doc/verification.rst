@@ -356,8 +356,9 @@ the architecture give.
   a round go out in one cycle while the gather runs at full rate, so all
   ports begin to wait together. A read must be granted in one of its first
   2 x NR eligible cycles, and ``s_xl_ready`` must be low exactly while a
-  read has waited NR cycles. The test prints the longest wait and fails
-  when no read waited NR cycles.
+  read has waited as long as the specification's wait limit for the
+  offered window. The test prints the longest wait and fails when no read
+  waited NR cycles.
 - ``save_rate`` issues as many speculative writers as the undo sub-log of
   one bank takes and closes their groups in other banks. It then offers a
   first write of every group in that bank, followed by the closing writes

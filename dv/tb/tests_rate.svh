@@ -37,7 +37,9 @@
   // STREAM WATCH
   // The port takes any window in the cycle it is offered, unless the last
   // window took two groups of one bank in the cycle before or a read-port
-  // request has waited NR cycles. The operand must be fully written.
+  // request has waited as long as the window allows: NR cycles for a window
+  // with no new group, NR - 1 for a near window with one and NR - 2 for a
+  // far window. The operand must be fully written.
   instr_c rate_prev;
   int rate_held = -1;
   bit rate_gap;
@@ -55,7 +57,7 @@
     bit gap;
     bit urgent;
     bit expect_ready;
-    urgent = rd_wait >= NR;
+    int limit;
     gap = rate_gap;
     rate_gap = 0;
     if (!s_xl_valid) return;
@@ -67,11 +69,15 @@
     rate_window(ins, 1, int'(s_xl_index), group, two, same);
     near = rate_prev == ins && rate_held >= 0 &&
         (group == rate_held || group == rate_held - 1 || (group == rate_held + 1 && !two));
+    if (!near) limit = NR - 2;
+    else if (group == rate_held && !two) limit = NR;
+    else limit = NR - 1;
+    urgent = rd_wait >= limit;
     expect_ready = !gap && !urgent;
     if (s_xl_ready != expect_ready) rate_ready_wrong[expect_ready]++;
     if (s_xl_ready != expect_ready && rate_ready_wrong[expect_ready] == 1)
       fail($sformatf(
-           "%s: s_xl_ready %0d at cycle %0d for the %s window at index %0d (group %0d%s, held %0d), expected %0d: %s (longest read-port wait %0d cycles)",
+           "%s: s_xl_ready %0d at cycle %0d for the %s window at index %0d (group %0d%s, held %0d), expected %0d: %s (longest read-port wait %0d cycles, limit %0d)",
            name,
            s_xl_ready,
            now + 1,
@@ -82,8 +88,10 @@
            rate_held,
            expect_ready,
            gap ? "the last window took two groups of one bank in the cycle before" :
-               urgent ? "a read-port request has waited NR cycles" : "the operand is written",
-           rd_wait
+               urgent ? "a read-port request has waited past the window's limit" :
+               "the operand is written and no read-port request waited past the window's limit",
+           rd_wait,
+           limit
            ));
     if (urgent && !s_xl_ready) rate_held_urgent++;
     if (!s_xl_ready) return;
@@ -340,7 +348,7 @@
     end
 
     $display(
-        "PERF xlane_bound %s: %0d windows in %0d cycles, %0d read grants in %0d rounds, longest read wait %0d cycles (bound 2 x NR = %0d), %0d cycles with a read waiting NR cycles or more, cross-lane request held by it %0d cycles, %0d read cycles held by a hazard",
+        "PERF xlane_bound %s: %0d windows in %0d cycles, %0d read grants in %0d rounds, longest read wait %0d cycles (bound 2 x NR = %0d), %0d cycles with a read waiting NR cycles or more, %0d cycles with the cross-lane request held by a read wait, %0d read cycles held by a hazard",
         cfg_name, rate_windows, cycles, rate_rd_grants, rounds, rate_rd_longest, 2 * NR,
         rate_urgent_cycles, rate_held_urgent, rate_rd_hazard);
     rate_ready_summary("xlane_bound");

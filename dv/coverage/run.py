@@ -6,7 +6,7 @@ import shutil
 import sys
 import threading
 import time
-from collections import defaultdict, deque
+from collections import defaultdict
 from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
@@ -19,9 +19,17 @@ import run_tests as rt  # noqa: E402
 
 TARGET = 90.0
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVER_MODULE = "dv/tb/dvr_cov.sv"
 ROOT = rt.BUILD.resolve() / "coverage"
 rt.BUILD = ROOT
 TREE = ROOT.resolve() / "tree"
+
+# A top-level build spends most of its time compiling one C++ file, the main
+# initial block of the testbench, so more than four C++ jobs gain nothing.
+# Each build needs up to 3 GB and each run under 100 MB.
+BUILD_JOBS = 4
+BUILDS_AT_ONCE = 2
+RUNS_AT_ONCE = 4
 
 
 # SNAPSHOT
@@ -35,17 +43,45 @@ def take_snapshot():
         shutil.copytree(folder, TREE / folder, ignore=shutil.ignore_patterns("__pycache__"))
 
 
-# EXCLUSIONS
+# RUN LIST AND EXCLUSIONS
+
+def read_run_list(path):
+    """Returns the patterns taken, those left out with their reasons, and a list of errors."""
+    taken, left_out, errors = [], {}, []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#")[0].split(None, 1)
+        if not words:
+            continue
+        if words[0].startswith("!"):
+            if len(words) < 2:
+                errors.append(f"{path}:{number}: a run left out needs a reason")
+                continue
+            left_out[words[0][1:]] = words[1].strip()
+        elif len(words) > 1:
+            errors.append(f"{path}:{number}: one run id pattern per line")
+        else:
+            taken.append(words[0])
+    if not taken:
+        errors.append(f"{path}: no run listed")
+    return taken, left_out, errors
+
+
+def matches(run_id, patterns):
+    return any(fnmatch.fnmatchcase(run_id, p) for p in patterns)
+
 
 def read_exclusions(path):
-    """Returns [(file, first, last, reason)] and a list of errors."""
-    exclusions, errors = [], []
+    """Returns [(file, first, last, reason)], {bin: reason} and a list of errors."""
+    exclusions, bins, errors = [], {}, []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         words = line.split(None, 2)
         if len(words) < 3:
-            errors.append(f"{path}:{number}: file, line range and reason are required")
+            errors.append(f"{path}:{number}: a range or bin and a reason are required")
+            continue
+        if words[0] == "bin":
+            bins[words[1]] = words[2].strip()
             continue
         name, span, reason = words
         first, _, last = span.partition("-")
@@ -60,7 +96,7 @@ def read_exclusions(path):
             errors.append(f"{path}:{number}: line range {span} is outside {name}")
             continue
         exclusions.append((name, first, last, reason.strip()))
-    return exclusions, errors
+    return exclusions, bins, errors
 
 
 def excluded(exclusions, name, line):
@@ -88,6 +124,8 @@ def kind_of(keys):
     page = keys.get("page", "")
     if page.startswith("v_user"):
         return "cover"
+    if page.startswith("v_covergroup"):
+        return "bin"
     kind = keys.get("t", "")
     return kind if kind in ("line", "branch") else None
 
@@ -96,6 +134,7 @@ def summarize(merged, exclusions):
     """Folds instances and builds into one point per source position and kind."""
     points = defaultdict(int)
     covers = defaultdict(int)
+    bins = defaultdict(int)
     for keys, count in read_points(merged):
         kind = kind_of(keys)
         name = os.path.normpath(keys.get("f", ""))
@@ -105,6 +144,10 @@ def summarize(merged, exclusions):
                 label = keys.get("o", "") or f"line {line}"
                 covers[(name, line, label)] += count
             continue
+        if kind == "bin":
+            if name == COVER_MODULE:
+                bins[keys.get("h", f"line {line}")] += count
+            continue
         if kind is None or not name.startswith("rtl/") or excluded(exclusions, name, line):
             continue
         points[(kind, name, line, keys.get("n", ""), keys.get("o", ""))] += count
@@ -112,14 +155,14 @@ def summarize(merged, exclusions):
     for (kind, name, *_), count in points.items():
         files[name][kind][1] += 1
         files[name][kind][0] += count > 0
-    return files, covers
+    return files, covers, bins
 
 
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def report(files, covers, exclusions, out):
+def report(files, covers, bins, exclusions, waived, out):
     lines = []
     lines.append(f"{'file':<24} {'lines':>15} {'branches':>15}")
     totals = {"line": [0, 0], "branch": [0, 0]}
@@ -153,9 +196,18 @@ def report(files, covers, exclusions, out):
         lines.append(f"  {'HIT ' if count else 'MISS'} {label} ({name}:{line}) {count}")
 
     lines.append("")
-    lines.append(f"exclusions: {len(exclusions)}")
+    hit = sum(1 for count in bins.values() if count)
+    lines.append(f"bins of {COVER_MODULE}: {hit} of {len(bins)} hit")
+    for label, count in sorted(bins.items()):
+        state = "HIT " if count else ("WAIVED" if label in waived else "MISS")
+        lines.append(f"  {state} {label} {count}")
+
+    lines.append("")
+    lines.append(f"exclusions: {len(exclusions) + len(waived)}")
     for name, first, last, reason in exclusions:
         lines.append(f"  {name} {first}-{last} {reason}")
+    for label, reason in sorted(waived.items()):
+        lines.append(f"  bin {label} {reason}")
     text = "\n".join(lines) + "\n"
     out.write_text(text)
     print(text, end="")
@@ -170,8 +222,9 @@ def data_file(run_id):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("patterns", nargs="*", help="run ids to take, all by default")
-    parser.add_argument("--jobs", type=int, default=2, help="builds and runs at once")
+    parser.add_argument("patterns", nargs="*", help="run ids to take, the run list by default")
+    parser.add_argument("--builds", type=int, default=BUILDS_AT_ONCE, help="builds at once")
+    parser.add_argument("--runs", type=int, default=RUNS_AT_ONCE, help="runs at once")
     parser.add_argument("--report-only", action="store_true",
                         help="merge the data files of an earlier run without building")
     parser.add_argument("--keep", action="store_true", help="keep the builds")
@@ -185,20 +238,25 @@ def main():
         return 1
     os.chdir(TREE)
 
-    # The list of the working tree is taken, so that a new exclusion can be judged on the
-    # data of an earlier run. Its line ranges are checked against the snapshot.
-    exclusions, errors = read_exclusions(HERE / "exclusions.txt")
+    # The lists of the working tree are taken, so that a new exclusion can be judged on the
+    # data of an earlier run. Line ranges are checked against the snapshot.
+    exclusions, waived, errors = read_exclusions(HERE / "exclusions.txt")
+    failures += errors
+    taken, left_out, errors = read_run_list(HERE / "runs.txt")
     failures += errors
     known = rt.read_known_issues()
     jobs, compiles = rt.collect()
-    jobs = [j for j in jobs if j.run_id != "model/selftest"]
+    failures += [f"run list entry {p} names no run of the test lists"
+                 for p in taken + list(left_out) if not any(matches(j.run_id, [p]) for j in jobs)]
+    jobs = [j for j in jobs if matches(j.run_id, taken) and not matches(j.run_id, left_out)]
     if args.patterns:
-        jobs = [j for j in jobs if any(fnmatch.fnmatchcase(j.run_id, p) for p in args.patterns)]
+        jobs = [j for j in jobs if matches(j.run_id, args.patterns)]
     compiles = {k: v for k, v in compiles.items() if k in {j.compile_key for j in jobs}}
     if not jobs:
         failures.append("no run selected")
 
     # BUILDS
+    # The slowest builds go first: the top level, then the chain unit, the widest first.
     weight = {"wide": 0, "large": 1}
 
     def order(key):
@@ -218,9 +276,10 @@ def main():
         mdir.mkdir(parents=True)
         if log.exists():
             log.unlink()
-        command = rt.verilator_command(file_lists, extra + COVERAGE_FLAGS, mdir, 1)
+        began = time.time()
+        command = rt.verilator_command(file_lists, extra + COVERAGE_FLAGS, mdir, BUILD_JOBS)
         code, _ = rt.execute(command, log, rt.COMPILE_TIMEOUT)
-        return "build", key, code, log
+        return "build", key, code, log, time.time() - began
 
     def run(job):
         data = data_file(job.run_id)
@@ -229,6 +288,7 @@ def main():
             data.unlink()
         if job.log.exists():
             job.log.unlink()
+        began = time.time()
         code, output = rt.execute(job.command + [f"+verilator+coverage+file+{data}"],
                                   job.log, rt.RUN_TIMEOUT)
         job.passed, job.detail = rt.judge(code, output)
@@ -237,27 +297,29 @@ def main():
             last = left[job.compile_key] == 0
         if last and not args.keep:
             shutil.rmtree(compiles[job.compile_key][2], ignore_errors=True)
-        return "run", job
+        return "run", job, time.time() - began
 
-    def record(job):
+    # Every listed run is needed: one that fails or writes no data fails the target, a
+    # known issue included.
+    def record(job, seconds):
         reason = next((r for p, r in known.items() if fnmatch.fnmatchcase(job.run_id, p)), None)
         have_data = data_file(job.run_id).is_file()
         if job.passed and have_data:
-            print(("UNEXPECTED-PASS " if reason else "PASS ") + job.run_id, flush=True)
+            print(f"{'UNEXPECTED-PASS' if reason else 'PASS'} {job.run_id} ({seconds:.0f} s)",
+                  flush=True)
         elif job.passed:
             failures.append(f"{job.run_id} wrote no coverage data")
             print(f"FAIL {job.run_id} (no coverage data, log {job.log})", flush=True)
-        elif reason:
-            print(f"KNOWN-FAIL {job.run_id} ({'with' if have_data else 'no'} coverage data)",
-                  flush=True)
+        elif reason and have_data:
+            print(f"KNOWN-FAIL {job.run_id} (with coverage data)", flush=True)
         else:
-            failures.append(f"{job.run_id} {job.detail}")
+            failures.append(f"{job.run_id} {job.detail or 'failed'}"
+                            f"{', a known issue that writes no data' if reason else ''}")
             print(f"FAIL {job.run_id} ({job.detail}, log {job.log})", flush=True)
 
     if args.report_only:
         for job in jobs:
-            known_issue = any(fnmatch.fnmatchcase(job.run_id, p) for p in known)
-            if not data_file(job.run_id).is_file() and not known_issue:
+            if not data_file(job.run_id).is_file():
                 failures.append(f"{job.run_id} has no coverage data")
     else:
         for job in jobs:
@@ -265,34 +327,36 @@ def main():
                 failures.append(f"{job.run_id} {job.error}")
                 print(f"FAIL {job.run_id} ({job.error})", flush=True)
 
-        # Runs go ahead of builds, so that a build's disk space is freed early.
-        builds = deque(sorted(compiles, key=order))
-        runs = deque()
-        pending = set()
-        with ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        # Builds are held to a few at once for memory, and runs take the other cores.
+        builds = sorted(compiles, key=order)
+        runs = []
+        building = set()
+        running = set()
+        with ThreadPoolExecutor(max(1, args.builds) + max(1, args.runs)) as pool:
             while True:
-                while len(pending) < max(1, args.jobs) and (runs or builds):
-                    if runs:
-                        pending.add(pool.submit(run, runs.popleft()))
-                    else:
-                        pending.add(pool.submit(build, builds.popleft()))
-                if not pending:
+                while len(running) < max(1, args.runs) and runs:
+                    running.add(pool.submit(run, runs.pop(0)))
+                while len(building) < max(1, args.builds) and builds:
+                    building.add(pool.submit(build, builds.pop(0)))
+                if not running and not building:
                     break
-                done, pending = wait(pending, return_when=FIRST_COMPLETED)
+                done, _ = wait(running | building, return_when=FIRST_COMPLETED)
                 for future in done:
+                    running.discard(future)
+                    building.discard(future)
                     result = future.result()
                     if result[0] == "run":
-                        record(result[1])
+                        record(result[1], result[2])
                         continue
-                    _, key, code, log = result
+                    _, key, code, log, seconds = result
                     if code == 0:
-                        print(f"BUILT {key} ({time.time() - start:.0f} s)", flush=True)
-                        runs.extend(j for j in jobs if j.compile_key == key)
+                        print(f"BUILT {key} ({seconds:.0f} s, at {time.time() - start:.0f} s)",
+                              flush=True)
+                        runs.extend(j for j in jobs if j.compile_key == key and not j.error)
                         continue
 
-                    # A compiler killed for memory says nothing about the design, and the
-                    # largest builds need about 4.5 GB each, so such a build is tried once more
-                    # after the others.
+                    # A compiler killed for memory says nothing about the design, so such a
+                    # build is tried once more after the others.
                     killed = "Killed signal" in log.read_text(errors="replace")
                     if killed and key not in retried:
                         retried.add(key)
@@ -308,7 +372,6 @@ def main():
     merged = ROOT / "merged.dat"
     if merged.exists():
         merged.unlink()
-    totals = None
     if inputs:
         log = ROOT / "logs" / "merge.log"
         if log.exists():
@@ -320,8 +383,8 @@ def main():
         if code != 0 or not merged.is_file():
             failures.append(f"verilator_coverage failed, log {log}")
         else:
-            files, covers = summarize(merged, exclusions)
-            totals = report(files, covers, exclusions, ROOT / "report.txt")
+            files, covers, bins = summarize(merged, exclusions)
+            totals = report(files, covers, bins, exclusions, waived, ROOT / "report.txt")
             for kind, (hit, total) in totals.items():
                 if total == 0:
                     failures.append(f"no {kind} points in the RTL")
@@ -330,6 +393,12 @@ def main():
             if not covers:
                 failures.append("no cover points in the checkers")
             failures += [f"cover point {label} never hit" for (_, _, label), c in covers.items() if not c]
+            if not bins:
+                failures.append(f"no bins of {COVER_MODULE} in the data")
+            failures += [f"bin {label} never hit" for label, c in sorted(bins.items())
+                         if not c and label not in waived]
+            failures += [f"waived bin {label} is not in the data" for label in sorted(waived)
+                         if label not in bins]
     else:
         failures.append("no coverage data")
 

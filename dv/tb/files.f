@@ -11,6 +11,7 @@ dv/checkers/dvr_xlane_chk.sv
 dv/checkers/dvr_wrbuf_chk.sv
 dv/checkers/dvr_chaining_chk.sv
 dv/checkers/dvr_formal_props.sv
+dv/tb/dvr_cov.sv
 dv/tb/dvr_tb_pkg.sv
 dv/tb/tb.sv
 dv/model/dvr_model.c

@@ -67,7 +67,7 @@ synth:
 
 # CI
 ci:
-	@for target in lint test elab mutants; do \
+	@for target in lint test elab mutants coverage; do \
 	  echo "== make $$target"; $(MAKE) --no-print-directory $$target || exit 1; \
 	done
 

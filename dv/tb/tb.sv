@@ -1403,6 +1403,7 @@ module tb #(
 
   `include "tests_undo.svh"
   `include "tests_xlane.svh"
+  `include "tests_cov.svh"
 
   // RUN
   initial begin
@@ -1469,6 +1470,8 @@ module tb #(
       "xlane_hazards": test_xlane_hazards();
       "xlane_kill": test_xlane_kill();
       "xlane_errors": test_xlane_errors();
+      "cov_xlane_ports": test_cov_xlane_ports();
+      "cov_xlane_reset": test_cov_xlane_reset();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

@@ -256,12 +256,12 @@ def main():
         failures.append("no run selected")
 
     # BUILDS
-    # The slowest builds go first: the top level, then the chain unit, the widest first.
-    weight = {"wide": 0, "large": 1}
+    # The slowest builds go first, then those with the longest runs.
+    weight = {"wide": 0, "large": 1, "small": 2, "narrow": 3}
 
     def order(key):
         slow = key.startswith("tb/") or key.startswith("unit/chain/")
-        return (not slow, weight.get(key.split("/")[-1], 2), key)
+        return (not slow, weight.get(key.split("/")[-1], 4), key)
 
     left = defaultdict(int)
     for job in jobs:

@@ -109,6 +109,7 @@ module dvr_cov #(
   logic [NR-1:0] rd_grant;
   logic [NR-1:0] rd_drop;
   logic [NR*BANK_W-1:0] rd_bank;
+  logic [NR*ROW_W-1:0] rd_row;
   logic [XL_REQS-1:0] xl_grant;
   logic [XL_REQS*BANK_W-1:0] xl_bank;
   logic [BANKS-1:0] save_win;
@@ -125,7 +126,6 @@ module dvr_cov #(
   logic [NQ-1:0] wq_drop;
   logic [BANKS-1:0] save_req;
   logic [BANKS-1:0] save_grant;
-  logic [NR*ROW_W-1:0] rd_row;
   logic [NSUB-1:0] read_valid_reg;
   logic [UNDO_DEPTH-1:0] pend_reg;
   logic [UNDO_DEPTH*SHARE_W-1:0] entry_share_reg;
@@ -154,6 +154,7 @@ module dvr_cov #(
   assign rd_grant = g_lane[0].u_lane.u_rdarb.rd_grant;
   assign rd_drop = g_lane[0].u_lane.u_rdarb.rd_drop;
   assign rd_bank = g_lane[0].u_lane.u_rdarb.rd_bank;
+  assign rd_row = g_lane[0].u_lane.u_rdarb.rd_row;
   assign xl_grant = g_lane[0].u_lane.u_rdarb.xl_grant;
   assign xl_bank = g_lane[0].u_lane.u_rdarb.xl_bank;
   assign save_win = g_lane[0].u_lane.u_rdarb.save_win;
@@ -170,7 +171,6 @@ module dvr_cov #(
   assign wq_drop = g_lane[0].u_lane.u_wrbuf.wq_drop;
   assign save_req = g_lane[0].u_lane.u_undo.save_req;
   assign save_grant = g_lane[0].u_lane.u_undo.save_grant;
-  assign rd_row = g_lane[0].u_lane.u_rdarb.rd_row;
   assign read_valid_reg = g_lane[0].u_lane.u_undo.read_valid_reg;
   assign pend_reg = g_lane[0].u_lane.u_undo.pend_reg;
   assign entry_share_reg = g_lane[0].u_lane.u_undo.entry_share_reg;
@@ -232,7 +232,7 @@ module dvr_cov #(
       widen_q <= s_iss_vd_en && !s_iss_vd_elem0 && s_iss_vsew < VSEW_E64 &&
           s_iss_vd_eew == s_iss_vsew + 1'b1;
       tag_vl[s_iss_tag] <= s_iss_vl;
-      tag_eew[s_iss_tag] <= s_iss_vd_elem0 ? EEW_64 : s_iss_vd_eew;
+      tag_eew[s_iss_tag] <= s_iss_vd_eew;
     end
   end
 

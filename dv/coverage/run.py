@@ -31,6 +31,9 @@ BUILD_JOBS = 4
 BUILDS_AT_ONCE = 2
 RUNS_AT_ONCE = 4
 
+# The time limit of make test stops a random_spec run that a loaded machine slows three-fold.
+RUN_TIMEOUT = int(os.environ.get("RUN_TIMEOUT", "1800"))
+
 
 # SNAPSHOT
 # Every build and run works in one copy of rtl/ and dv/ taken at the start, because a full
@@ -290,7 +293,7 @@ def main():
             job.log.unlink()
         began = time.time()
         code, output = rt.execute(job.command + [f"+verilator+coverage+file+{data}"],
-                                  job.log, rt.RUN_TIMEOUT)
+                                  job.log, RUN_TIMEOUT)
         job.passed, job.detail = rt.judge(code, output)
         with lock:
             left[job.compile_key] -= 1

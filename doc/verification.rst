@@ -336,9 +336,11 @@ from ``dv/run_tests.py`` and its run list from ``dv/coverage/runs.txt``.
 Runs that count
 ~~~~~~~~~~~~~~~
 
-Every run of ``dv/tb/tests.txt`` counts, so each of large, small, lane1,
-wide, elen32 and narrow contributes through all of its top-level runs. Four
-runs are left out, because each stops before its end and a run that stops
+The runs that count are listed in ``dv/coverage/runs.txt``: every run of
+``dv/tb/tests.txt`` that can write data, less the long runs at large and
+wide, 72 runs in all. Each of large, small, lane1, wide, elen32 and narrow
+contributes through its own top-level runs (15, 29, 12, 3, 10 and 3). Four
+runs are left out because each stops before its end, and a run that stops
 writes no data:
 
 - ``chain_stream`` at large fails on its grant-rate figure, and the small
@@ -348,9 +350,18 @@ writes no data:
 - ``fault_lmul8`` at lane1 stops before its fault, which the small and large
   builds take.
 
+A run at large or wide takes several times as long as the same run at
+small, and these two builds are also the slowest to compile. At large and
+wide we therefore leave out ``random``, ``random_spec``, ``buffer_drain``,
+``reset_traffic`` and ``r5_partial_return`` (and ``chain_stream`` at large),
+and at every build the second and third seeds of ``random``. In the first
+full run, which took the whole test list, these 14 runs hit no line, branch,
+cover property or bin that the others missed, and they made up about two
+thirds of the run time.
+
 No unit run counts. Every unit now runs inside the top level at all six
-builds, and the top-level runs alone cover more of every unit than the
-target asks, while the unit tests would need 49 builds of their own. They
+builds, the top-level runs alone reach 99% of the lines and of the branches,
+and the unit tests would need 49 builds of their own. They
 stay in ``make test``. A run that the list takes must pass and write its
 data, a run listed in ``dv/known_issues.txt`` included.
 

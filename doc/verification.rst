@@ -517,11 +517,21 @@ The four cover properties and 83 of the 85 bins were hit. The two missed
 are the cross-lane conflict, now waived, and a reset with a cross-lane
 request waiting, which ``cov_xlane_reset`` was added for. That run failed on
 these two bins and on ``random_spec`` at narrow, which ran into the 600 s
-limit of a run while the machine was loaded.
+limit of a run while the machine was loaded and so wrote no data.
 
 The builds took 367 s (large), 645 s (wide), 532 s (elen32), 375 s (lane1),
 491 s (narrow) and 391 s (small), two at a time with four C++ jobs each. The
 small build took 128 s at two jobs with the load near 5.
+
+A second run, of the 72 runs of the list, was stopped after 46 minutes. The
+load average had passed 40 and less than 4 GB of the 24 GB were free, the
+large build alone took 1,371 s, and ``undo_stall`` and ``kill_at_commit`` at
+large, which took 43 s and 69 s in the first run, ran into the 600 s limit.
+The same ``undo_stall`` binary took 33 s when run again by hand. The script
+now allows 30 minutes a run. The target therefore does not yet fit CI's
+time on this machine while it is shared. From the small build at low load
+we expect the six builds to take about 10 minutes on an idle machine, which
+has not been measured.
 
 We do not count:
 

@@ -376,7 +376,7 @@ Two small builds started together on the loaded machine took 713 s at -O0,
 while the one at -O1 had not finished its main file after 1,157 s and was
 stopped. A run of the list takes seconds to a few minutes, so a faster
 simulation would not pay for the slower builds. The script runs two builds
-at once with four C++ jobs each, which keeps each compiler under 3 GB, and
+at once with four C++ jobs each, in which one compiler took up to 3.2 GB, and
 up to four runs beside them. The wide and large builds start first, then
 small and narrow, whose runs are the longest of the rest.
 

@@ -26,7 +26,7 @@ TREE = ROOT.resolve() / "tree"
 
 # A top-level build spends most of its time compiling one C++ file, the main
 # initial block of the testbench, so more than four C++ jobs gain nothing.
-# Each build needs up to 3 GB and each run under 100 MB.
+# One compiler of a build took up to 3.2 GB and a run under 100 MB.
 BUILD_JOBS = 4
 BUILDS_AT_ONCE = 2
 RUNS_AT_ONCE = 4

@@ -533,6 +533,17 @@ time on this machine while it is shared. From the small build at low load
 we expect the six builds to take about 10 minutes on an idle machine, which
 has not been measured.
 
+After that run was stopped, the small build was built again and its runs
+were taken by hand from the binary, ``cov_xlane_reset`` included, which
+passed. With the first run's data of the other five builds, 84 of the 85
+bins were hit, all but the waived one, at the same line and branch figures.
+
+We also built the small build of a tree with the write port stage merged in
+and took its runs by hand. All four ``cg_wrport`` bins were hit (WAW hold,
+WAR hold, refusal with the pool full, kept entry filled), and the bins that
+only other builds reach were missed, as at the small build alone.
+``random_spec`` failed in that tree on the oldest-tag check of the stage.
+
 We do not count:
 
 - toggle, expression and state coverage,

@@ -6,7 +6,7 @@ LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilato
 
 export BUILD
 
-.PHONY: all lint test isa model formal elab mutants mutants-draw coverage synth ci clean FORCE
+.PHONY: all lint test isa model formal formal-order formal-top elab mutants mutants-draw coverage synth pnr eq gate ci clean FORCE
 
 all: ci
 
@@ -25,6 +25,7 @@ echo "$$passed passed, $$failed failed"; test $$failed -eq 0
 endef
 
 include tools/tools.mk
+include tools/layout.mk
 
 # LINT
 lint:
@@ -52,6 +53,13 @@ model:
 formal:
 	bash dv/formal/run.sh
 
+# Outside CI: these do not close within its time
+formal-order:
+	bash dv/formal/run.sh -f dv/formal/dvr_formal_order.sby
+
+formal-top:
+	bash dv/formal/run.sh -f dv/formal/dvr_formal_top.sby
+
 mutants:
 	python3 dv/mutants/run.py
 
@@ -65,9 +73,19 @@ coverage:
 synth:
 	$(SYNTH_RUN)
 
+# LAYOUT, EQUIVALENCE AND GATE-LEVEL RUNS
+pnr:
+	$(PNR_RUN)
+
+eq:
+	$(EQ_RUN)
+
+gate:
+	$(GATE_RUN)
+
 # CI
 ci:
-	@for target in lint test elab mutants coverage; do \
+	@for target in lint test elab formal mutants coverage; do \
 	  echo "== make $$target"; $(MAKE) --no-print-directory $$target || exit 1; \
 	done
 

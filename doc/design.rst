@@ -38,10 +38,13 @@ unit        instances                 job
 ==========  ========================  =============================================
 dvr_top     1                         ports, parameter checks, fan-out to lanes,
                                       response collection
-dvr_chain   1                         issue checks, eight slots, hazards, age,
-                                      write byte enables, commit, retire, errors
-dvr_body    5 in dvr_chain            one operand's EMUL, checks and body range
-dvr_map     in dvr_chain              (register, group) to (word, bank, row)
+dvr_chain   1                         slot flags, age, read, write and load
+                                      checks, hazards, write byte enables,
+                                      commit, retire, errors
+dvr_slots   1 in dvr_chain            issue checks, destination and operand
+                                      registers of the eight slots
+dvr_body    5 in dvr_slots            one operand's EMUL, checks and body range
+dvr_map     in dvr_chain, dvr_slots   (register, group) to (word, bank, row)
 dvr_hazard  NW + 8 in dvr_chain       one word against every older slot: open
                                       destination groups and readers ahead
 dvr_ready   1 in dvr_chain            next-cycle RAW readiness of every read
@@ -59,8 +62,8 @@ dvr_wrbuf   1 per lane                bank write queues, load transfer buffer,
                                       bank write, bypass overlay
 dvr_undo    1 per lane                undo log: saves, reservations, rollback
                                       marking, restore drain
-dvr_xlane   1                         cross-lane port: window decode, held
-                                      upper group, grants, byte funnel
+dvr_xlane   1                         cross-lane port: request stage, window
+                                      decode, held upper group, byte funnel
 dvr_bank    BANKS per lane            1R1W bank with byte enables
 dvr_ram     1 per bank                RAM wrapper, flops or a register-file macro
 ==========  ========================  =============================================
@@ -153,20 +156,26 @@ WAR does not hold back the others.
 Two 8 x 8 bit matrices hold the order. ``tb_before`` records arrival order
 over all entries and ``tb_ahead`` records it only between entries of one tag
 and group. Both are written at the push. The oldest tag of a bank is found
-with a tag-order matrix that depends on ``head_tag`` alone, so the late
-inputs of the bank pick are only the write-port requests and their ranks.
+with a tag-order matrix built from the previous cycle's ``head_tag``, which
+the buffer keeps in a flop. The head never moves past a tag that still has
+an entry in the buffer, so the order of the tags held is the same under
+either head. The current ``head_tag`` only forms the nominee's rank (its tag less the
+head), which is compared with the write-port ranks, so the head crosses the
+block into the bank pick through one 3-bit subtract.
 
 Each bank queue holds four entries. Its head writes the bank every cycle it is
-not empty.
+not empty, unless it waits for its save or a restore takes the bank.
 
 Speculation
 -----------
 
 The scoreboard decides every speculative event once and sends it to all
-lanes from flops, so the lanes act on it one cycle after the handshake and
-no lane logic sits behind a top-level input. Each lane keeps its own undo log
-(``dvr_undo``), and all logs hold the same entries. The top takes lane 0's
-status outputs, and a bound checker asserts that every lane agrees.
+lanes from flops. Each lane registers the commit and kill commands again
+before they fan out into its queues, buffer and log, so the wires that cross
+the block run from flop to flop, and the lanes act on a kill or commit two
+cycles after its handshake. Each lane keeps its own undo log (``dvr_undo``),
+and all logs hold the same entries. The top takes lane 0's status outputs,
+and a bound checker asserts that every lane agrees.
 
 Saves
 ~~~~~
@@ -183,23 +192,36 @@ buffer, which is safe because returns of one (tag, group) leave in arrival
 order. The flags are computed from the request fields in parallel with the
 acceptance, so they add nothing to the accept path.
 
-In the lane a queue head with its save flag set asks for a save in the cycle
-it reaches the head:
+A queue head with its save flag set writes in the cycle after its save wins
+the bank's read slot, and the read and the write share that bank cycle. The
+save is asked for one cycle ahead by the entry that will be the head in the
+next cycle: the head itself while it waits, or the entry behind a head that
+writes or leaves now. A run of first writes to one bank therefore writes one
+per cycle.
 
-1. Cycle s - 1. The save competes in ``dvr_rdarb`` for its bank's read slot
-   as one more requester with the age rank of its tag. It is never urgent and
-   it loses every tie, so an urgent port request always beats it and the
-   2 x NR bound of the read ports holds. ``dvr_undo`` grants one save per
-   sub-log among the saves that won their bank.
+1. Cycle s - 1. ``dvr_wrbuf`` raises ``save_req`` for that entry, from flops.
+   ``dvr_undo`` picks one save per sub-log, also from flops, leaving out a row
+   with a restore pending and a tag rolled back in that cycle. The pick
+   competes in ``dvr_rdarb`` for its bank's read slot as one more requester
+   with the age rank of its tag. It is never urgent and it loses every tie,
+   so an urgent port request always beats it and the 2 x NR bound of the
+   read ports holds. A pick that wins (``save_win``) has the bank's write of
+   cycle s reserved.
 2. Cycle s. The bank reads the head's row and the head writes it. The read
    returns the old word, because a read of the row being written returns the
    old data.
 3. Cycle s + 1. The old word leaves the bank's output flop and lands in the
    undo log.
 
-A head whose save is not granted waits, and the queue behind it waits. Commit
-clears the save flags of its tag's queue and buffer entries, and the undo log
-drops a save whose tag has committed.
+No read request reaches the log's logic ahead of its read stage, since the
+pick is made before the arbitration and only the valid bit of the read stage
+waits for ``save_win``. The restore drain picks its entry a cycle before the
+restore is written, and it skips a cycle in which a save of that entry's bank
+is picked (design review finding V5). The pick rather than the win is used so
+that the read arbiter stays off the drain's timing. A granted save thus always has its write,
+and a (tag, group) never saves twice. Commit clears the save flags of its
+tag's queue and buffer entries, and the undo log drops a save whose tag has
+committed.
 
 Reservations
 ~~~~~~~~~~~~
@@ -233,20 +255,40 @@ drives to every lane:
   o = i x EEW / 8 (i / 8 for EEW 1), and ``kill_be``, the lane's slice of the
   bytes of that group from o up.
 
-In k + 1 the lanes drop every queue and buffer entry of a tag in
-``kill_set`` and block the bank write of such a head, except for the faulting
-tag of a fault, which is in ``kill_set`` but keeps its entries below the
-fault. The lanes drop its entries of groups above ``kill_group``, clear the
-``kill_be`` bytes of its entries of ``kill_group`` and clear the save flags of
-all its entries. An entry of ``kill_group`` is never dropped, even when the
-trim leaves it no byte in this lane, because the lanes must keep the same
-entries. A head of the faulting tag that writes in k + 1 writes the trimmed
-bytes.
-The undo log marks its entries restore-pending in the same cycle and raises
-``rb_done`` RB_LATENCY cycles later.
+Each lane registers these, and acts on them in k + 2. It then drops every
+queue and buffer entry of a tag in ``kill_set`` and blocks the bank write of
+such a head, except for the faulting tag of a fault, which is in
+``kill_set`` but keeps its entries below the fault. The lanes drop its
+entries of groups above ``kill_group``, clear the ``kill_be`` bytes of its
+entries of ``kill_group`` and clear the save flags of all its entries. An
+entry of ``kill_group`` is never dropped, even when the trim leaves it no
+byte in this lane, because the lanes must keep the same entries. A head of
+the faulting tag that writes in k + 2 writes the trimmed bytes. The undo log
+marks its entries restore-pending in the same cycle.
 
-While the kill is recorded and while lane 0's ``rb_busy`` is high, no write
-port is accepted and no buffer entry leaves (design review finding T1).
+Cycle k + 1 is the registered window (design review finding V1). The lanes
+do not know of the kill yet, so a write of a killed tag accepted in k can
+enter a queue, a queue head of a killed tag can write its bank untrimmed,
+and a save of a killed tag can win its bank. Each such case is undone:
+
+- A write that reaches a bank in k + 1 has its group's old word in the log
+  or on its way there. A save that read the bank up to k + 1 lands up to
+  k + 2 and turns restore-pending with the live entries, with only the
+  ``kill_be`` bytes for the faulting tag's ``kill_group``.
+- A save that wins in k + 1 reads the bank in k + 2, while its head is
+  dropped or trimmed, so it has nothing to restore. The log drops it.
+- A queue entry of a killed tag is dropped in k + 2, before it can write.
+- The killed tags' reservations are released in k + 2, the cycle in which
+  their last saves land.
+
+Every pending entry is therefore in the log in k + 3. Rollback done
+(``rb_done``) follows the log's kill by one cycle, in k + 3, three cycles
+after the handshake as before. The scoreboard counts the same window itself
+from its kill flop, RB_LATENCY cycles after ``kill_valid``, so the write
+hold comes from its own flops and not from the lanes.
+
+While the kill is recorded and until rollback done, no write port is
+accepted and no buffer entry leaves (design review finding T1).
 ``s_iss_ready`` is low over the same span and rises in the cycle after
 ``rb_done``. ``s_kill_ready`` stays low until ``drain_busy`` falls as well.
 Writes of older instructions go on during the drain, behind the restores of
@@ -281,8 +323,12 @@ flight, or such an entry would never leave and ``tag_busy[T]`` would hold
 issue for good.
 
 Commit takes the same route. A commit in cycle c reaches the lanes as
-``cmt_valid`` and ``cmt_tag`` in c + 1, in order with any kill. A commit that
-names the tag killed in the same cycle is ERR_COMMIT and is not sent.
+``cmt_valid`` and ``cmt_tag`` in c + 1, in order with any kill, and the lanes
+act on it in c + 2. A commit that names the tag killed in the same cycle is
+ERR_COMMIT and is not sent. The undo log counts a commit's release in the
+room of that cycle and no longer holds the committed tag in ``tag_held``, so
+the release still shows in ``s_iss_ready`` in c + 3 and a retired tag can be
+issued again in the cycle after its slot frees.
 
 Lane signals
 ~~~~~~~~~~~~
@@ -298,10 +344,10 @@ wr_save         in    NW                      the write needs a save
 wr_group        in    NW x GRP_W              destination group J of the write
 ld_save         in    1                       the pushed return needs a save
 cmt_valid       in    1                       commit, one cycle after the
-                                              handshake
+                                              handshake, registered in the lane
 cmt_tag         in    3
 kill_valid      in    1                       rollback, one cycle after the
-                                              handshake
+                                              handshake, registered in the lane
 kill_tag        in    3                       T
 kill_fault      in    1                       the rollback is a fault
 kill_set        in    8                       T and every younger tag in flight
@@ -315,8 +361,7 @@ reserve_need    in    NSUB x UNDO_CNT_W       exact body groups per sub-log
 reserve_room    out   NSUB x UNDO_CNT_W       free entries per sub-log, from flops
 rb_busy         out   1                       rollback running
 rb_done         out   1                       rollback done, one-cycle pulse
-drain_busy      out   1                       restores pending or a rolled-back
-                                              save on its way
+drain_busy      out   1                       restores pending
 tag_held        out   8                       the tag has a live undo entry or a
                                               save on its way
 perf_drain      out   1                       a restore is written
@@ -427,6 +472,8 @@ lk_inflight           out   1                  lookup for dvr_xlane, same cycle
 lk_xlane              out   1
 lk_released           out   1
 lk_drop               out   1                  tag in this cycle's kill set
+lk_written            out   1                  register group clear of RAW and
+                                               tag not held for the drain
 lk_base               out   REG_W
 lk_eew                out   3
 lk_emul               out   2
@@ -517,6 +564,15 @@ Every entry that leaves with ``tb_last`` set closes its group, and several
 can leave in one cycle. The slot flags, closed bitmaps, operand pointers and
 RAW flops are reset, while register numbers, maps and body bounds are not.
 
+The issue checks and the slot contents sit in ``dvr_slots``. It holds the
+``dvr_body`` instances, VLMAX, the error code priority and the maps of the
+first two groups of every operand, and it keeps the destination and operand
+registers (``vd_*_reg``, ``closed_reg``, ``ld_last_reg`` and ``op_*_reg``)
+with their updates at issue, read grant, closing write or return and
+cross-lane release. ``dvr_chain`` keeps the slot flags, age and head, and
+reads the slot contents under the same register names for its lookups and
+checks.
+
 The speculation logic sits in ``dvr_spec``. ``wr_req`` and ``tb_clear`` are
 forced low while a kill is recorded and while ``rb_busy`` or ``rb_done`` is
 high, so the hold covers the cycle of rollback done. Both hold signals are
@@ -541,6 +597,18 @@ retiring.
 of ``raw_tag``. Unlike the read-port checks they are answered in the same
 cycle and do not take this cycle's closing accepts, so a closing write
 accepted in cycle c clears ``raw_ok`` in c + 1, from ``closed_reg``.
+
+``op_written_reg`` holds a flag per operand, set when no older slot in
+flight has an open group inside the operand's register group. It is
+computed from the next contents that ``dvr_slots`` also exports
+(``closed_next`` and the operand's base, EMUL and fraction codes), so a
+closing write accepted in cycle c sets it in c + 1, as for ``raw_ok``, and
+an operand issued in cycle c has it from c + 1. For every pair of operand
+and older slot, each register of the slot's destination is compared with
+the operand's registers, and the groups of a matching register below the
+operand's count per register are ANDed with the open groups. The flag's
+next state thus follows the write acceptance by an AND-OR over
+NSLOT x NGRP groups.
 
 The reservation bound is a seven-entry table, one per EMUL of 1, 2, 4 and
 8 and of 1/2, 1/4 and 1/8, built at elaboration by a constant function over
@@ -570,11 +638,11 @@ xl_req                in    2                from dvr_xlane, requesters NR and
                                              NR + 1
 xl_bank               in    2 x BANK_W
 xl_row                in    2 x ROW_W
-xl_age                in    3                one age rank for both
-xl_grant              out   2                grants, stage 1
+xl_age                in    3                not used, the requests win outright
+xl_grant              out   2                always xl_req, stage 1
 xl_rd_data            out   2 x 64           merged word, t + 3, no valid
-save_req              in    BANKS            save of the bank's queue head, from
-                                             dvr_wrbuf
+save_req              in    BANKS            save picked by dvr_undo for the
+                                             bank's next queue head
 save_row              in    BANKS x ROW_W
 save_age              in    BANKS x 3        age rank of the save's tag
 save_win              out   BANKS            the save won its bank, stage 1
@@ -590,34 +658,35 @@ resp_err              out   NR
 resp_err_code         out   NR x 4
 ====================  ====  ===============  ====================================
 
-The two cross-lane requesters are numbered NR and NR + 1 and go through
-the same keys, wait counters, bank read and overlay as the ports. Their
-merged words come from the response register in t + 3, and ``dvr_xlane``
-tracks which of them is valid.
+The two cross-lane requesters are numbered NR and NR + 1. They win their
+banks outright, because they come from the cross-lane request stage, which
+cannot wait, and they never name one bank in one cycle. They go through the
+same bank read and overlay as the ports, their merged words come from the
+response register in t + 3, and ``dvr_xlane`` tracks which of them is
+valid.
 
 The save of bank b is one more requester of bank b. It ranks as a port
 request that has never waited and comes after every port, so it loses every
-tie and never beats an urgent request. A save never wins over a cross-lane
-request. A bank won by a save is read in stage 2 at ``save_row`` and steers
+tie and never beats an urgent request. A bank won by a save is read in stage 2 at ``save_row`` and steers
 no port, and the old word is on ``bank_rd_data`` in stage 3, where the undo
 log takes it. ``save_win`` depends on the read requests of the same cycle,
-like ``rd_grant``.
+like ``rd_grant``, and it goes only into flops: the log's read stage, the
+write buffer's grant flop and stage 1.
 
 The wait bounds are as follows.
 
 - Ports alone: a port request waits at most 2 x NR - 2 cycles.
 - With saves: a save can take the bank only while a request is not yet
   urgent, which adds one cycle, so 2 x NR - 1.
-- With cross-lane requests: A and B never name one bank in one cycle, so a
-  bank has at most NR + 1 requesters that can turn urgent. A save could
-  then add one more cycle and reach 2 x NR, so a save loses to every
-  cross-lane request. While a cross-lane request that could pass a port
-  later waits on the bank, no save takes a cycle from that port. Every
-  request, port or cross-lane, is then granted by a wait of 2 x NR - 1.
+- With cross-lane requests: the stage stops while a port request would be
+  urgent by the stage's last grant (see ``dvr_xlane``), so its grants, like
+  the saves, fall in the first NR cycles of a wait, and every port request
+  is still granted by a wait of 2 x NR - 1.
 
-The bound checker asserts this last figure for all NR + 2 requesters
-(``a_wait_bound``), together with the priority order, and checks that A and
-B name different banks (``a_xl_distinct_banks``).
+The bound checker asserts this last figure for every requester
+(``a_wait_bound``), together with the priority order, and checks that every
+cross-lane request is granted (``a_xl_granted``) and that A and B name
+different banks (``a_xl_distinct_banks``).
 
 dvr_wrbuf
 ~~~~~~~~~
@@ -671,13 +740,14 @@ kill_fault            in    1
 kill_set              in    8
 kill_group            in    GRP_W
 kill_be               in    8                this lane's restored bytes
-save_req              out   BANKS            the queue head asks for a save
+save_req              out   BANKS            the next cycle's head asks for a
+                                             save
 save_tag              out   BANKS x 3
 save_row              out   BANKS x ROW_W
 save_group            out   BANKS x GRP_W
-save_age              out   BANKS x 3        age rank of the head's tag
-save_grant            in    BANKS            from dvr_undo, the head writes in
-                                             the next cycle
+save_age              out   BANKS x 3        age rank of its tag
+save_grant            in    BANKS            the save won its bank, the head
+                                             writes in the next cycle
 restore_valid         in    BANKS            restore offered by dvr_undo
 restore_row           in    BANKS x ROW_W
 restore_data          in    BANKS x 64
@@ -687,13 +757,18 @@ restore_ready         out   BANKS            the restore is written now
 
 Every queue and buffer entry carries its save flag and destination group. A
 head without its flag writes the bank in the cycle it reaches the head. A head
-with its flag raises ``save_req`` and waits, and the queue behind it waits.
-Once the save is granted, the head writes and leaves in the next cycle, which
-is the cycle the save reads the old word. A restore offered by ``dvr_undo`` is
-written ahead of the head. The one exception is a granted head's write cycle,
-when ``restore_ready`` is low and the restore waits a cycle. Since the undo
-log grants no save to a bank offered a restore, a restore waits at most one
-cycle.
+with its flag waits, and the queue behind it waits, until its save is
+granted, and then writes and leaves in the next cycle, which is the cycle the
+save reads the old word. ``save_req`` names the entry that will be the head
+in the next cycle: the head when it stays, or the entry behind it when the
+head writes or leaves now. The save of a head that stays for its save is
+thus asked for again, and the save of the next entry is asked for while the
+head writes, so saved writes follow each other at one per cycle. An entry
+that enters an empty queue asks in the cycle after and writes one cycle
+later. A restore offered by ``dvr_undo`` is written ahead of the head. The
+log never offers one in a granted head's write cycle, so ``restore_ready``
+is high whenever a restore is offered, and the low ``restore_ready`` after a
+grant only guards that rule.
 
 Commit clears the save flags of its tag. A kill drops every entry of a tag in
 ``kill_set`` and blocks the bank write of such a head in that cycle. For the
@@ -702,17 +777,18 @@ entries of ``kill_group`` lose their ``kill_be`` bytes (in the head's write of
 that cycle as well), and every save flag is cleared. The same rules apply to a
 write or return pushed in that cycle. A dropped push takes no queue or buffer
 entry, so ``tb_alloc`` stays low for it. A dropped queue entry keeps its place
-until it reaches the head and leaves in one cycle without a write.
+until it reaches the head and leaves in one cycle without a write. These
+inputs come from the lane's own registers.
 
-``save_req`` is not raised for a tag killed in that cycle or for a bank that
-is offered a restore, so that no read slot goes to a save the log would
-refuse. ``tag_busy`` also covers a granted save until the cycle it lands, two
-cycles after the grant.
+``save_req`` is not raised for an entry dropped in that cycle or whose flag
+that cycle's commit or fault clears. ``tag_busy`` also covers a granted save
+until the cycle it lands, two cycles after the grant, under the tag of the
+head that was written with it.
 
 ``tag_busy``, ``tb_valid``, ``tb_tag``, ``tb_group``, ``tb_last`` and
 ``restore_ready`` depend only on flops. ``tb_alloc`` depends on ``ld_push``,
-the kill inputs and flops, and ``save_req`` on the kill and restore inputs and
-flops. ``tb_leave`` depends on the write-port requests of the same cycle. An
+the kill inputs and flops, and ``save_req`` on the kill, commit and restore
+inputs and flops. ``tb_leave`` depends on the write-port requests of the same cycle. An
 accepted write enters its bank queue at the end of the cycle and a pushed
 return enters the buffer at the end of the cycle. Several entries can leave in
 one cycle, one per bank.
@@ -728,14 +804,18 @@ outputs of the three units. The ports of table "Lane signals" go to
 ``g_bank[b].u_bank`` and units are ``u_rdarb``, ``u_wrbuf`` and ``u_undo``.
 The top names lanes ``g_lane[l].u_lane``.
 
-The save request of each queue head goes to ``dvr_rdarb``, and ``dvr_undo``
-sees it only once it has won the bank's read slot. The grant of the undo log
-goes back to ``dvr_wrbuf``. A slot won by a save that the log then refuses is
-lost bandwidth, and nothing more. The bank outputs feed both the read stage 3
-and the undo log's ``save_data``, and the restores of the log go to the bank
-write path of ``dvr_wrbuf``. ``reserve_fit``, ``reserve_over`` and
-``perf_stall`` of ``dvr_undo`` are not used in the lane, because the
-scoreboard forms issue readiness and ERR_UNDO from ``reserve_room``.
+The lane registers ``cmt_valid``, ``cmt_tag`` and the kill inputs once
+(``cmt_valid_reg``, ``kill_valid_reg`` and so on, reset for the valid bits),
+and ``dvr_wrbuf`` and ``dvr_undo`` take only the registered copies. The save
+request of the next head of each queue goes to ``dvr_undo``, whose pick
+(``save_pick``) goes to ``dvr_rdarb`` as its ``save_req``. The arbiter's
+``save_win`` goes back to the log's read stage and to ``dvr_wrbuf`` as
+``save_grant``. A pick that loses its bank is asked for again in the next
+cycle. The bank outputs feed both the read stage 3 and the undo log's
+``save_data``, and the restores of the log go to the bank write path of
+``dvr_wrbuf``. ``reserve_fit``, ``reserve_over`` and ``perf_stall`` of
+``dvr_undo`` are not used in the lane, because the scoreboard forms issue
+readiness and ERR_UNDO from ``reserve_room``.
 
 dvr_undo
 ~~~~~~~~
@@ -758,69 +838,80 @@ and ``reserve_fit`` when every count fits the room of its sub-log. At the
 handshake (``reserve_take``) the counts are kept per tag and sub-log, and the
 tag is open until its commit or rollback. A save that lands live turns one
 reserved entry into a live one, and commit, kill and fault release the rest.
-The room of a sub-log is SUB_DEPTH less its live and pending entries, its
-reservations and a rolled-back save on its way. It is registered, so an entry
-freed in one cycle shows in the room two cycles later, while a reservation
-made in one cycle is already counted in the next. The room is therefore a
-lower bound, and a save never waits for space.
+The room of a sub-log is SUB_DEPTH less its live and pending entries and its
+reservations. It is registered, so an entry freed in one cycle shows in the
+room two cycles later, while a reservation made in one cycle is already
+counted in the next. The room is therefore a lower bound, and a save never
+waits for space. A commit is the exception: its live entries and its
+reservations are left out of the count in the commit's own cycle, because
+the commit reaches the log two cycles after its handshake and the release
+must show in the third.
 
-A queue head whose write needs a save raises ``save_req`` with its tag, row
-and group. In the lane the request reaches the log only once it has won its
-bank's read slot. We grant one save per sub-log and cycle, and banks that
-share a sub-log take turns. No save is granted to a row with a restore
-pending, to a bank that is offered a restore, because the restore goes ahead
-of the queue head, or to a tag in ``kill_set`` of that cycle. A save granted in
-cycle s - 1 reads its row in cycle s while the head writes it, so the read
-returns the old word, and the word arrives on ``save_data`` in s + 1. The save
-then lands live in the lowest free entry. It is dropped if its tag has
-committed or is not open, and it lands restore-pending if its tag was rolled
-back while it was on its way. Commit frees the live entries of its tag in the
-same cycle.
+The queue entry that will write its bank in the next cycle raises
+``save_req`` with its tag, row and group when its write needs a save. We pick
+one save per sub-log and cycle (``save_pick``), from flops only, and banks
+that share a sub-log take turns, the turn moving on at every pick. No save is
+picked for a row with a restore pending or for a tag in ``kill_set`` of that
+cycle. The read arbiter then decides whether the pick wins its bank's read
+slot, and ``save_win`` sets the valid bit of the read stage, whose other
+fields take the pick in any case. A save that wins in cycle s - 1 reads its
+row in cycle s while the head writes it, so the read returns the old word,
+and the word arrives on ``save_data`` in s + 1. The save then lands live in
+the lowest free entry. It is dropped if its tag has committed or is not
+open.
 
-``kill_valid`` is a rollback that the scoreboard has accepted, and
-``kill_set`` holds T and every younger tag in flight. In that cycle every live
-entry of those tags turns restore-pending, and so do the save that lands and
-the save that reads its bank in that cycle. For a fault of T at element i the scoreboard
-also sends the group that holds byte i x EEW / 8 of T's destination (byte
-i / 8 for EEW 1) as ``kill_group``, and as ``kill_be`` this lane's slice of
-that group's bytes from that byte up. It forms both like the write byte
-enables, so the lanes need no lane number. T's entries of lower groups are
-freed, since those bytes are now permanent, and T's entry of ``kill_group``
-restores only the ``kill_be`` bytes. A save of T for a lower group that reads
-its bank in the fault cycle is dropped.
+``kill_valid`` is a rollback that the scoreboard has accepted, registered in
+the lane, two cycles after the handshake. ``kill_set`` holds T and every
+younger tag in flight. In that cycle every live entry of those tags turns
+restore-pending, and so does the save that lands in that cycle, whose head
+wrote the bank before the lanes knew of the kill. The save that reads its
+bank in that cycle is dropped, because its head is dropped or trimmed in the
+same cycle and has written nothing it would restore. For a fault of T at
+element i the scoreboard also sends the group that holds byte i x EEW / 8 of
+T's destination (byte i / 8 for EEW 1) as ``kill_group``, and as ``kill_be``
+this lane's slice of that group's bytes from that byte up. It forms both like
+the write byte enables, so the lanes need no lane number. T's entries of
+lower groups are freed, since those bytes are now permanent, and T's entry of
+``kill_group`` restores only the ``kill_be`` bytes.
 
-Rollback done (``rb_done``) comes RB_LATENCY (2) cycles after ``kill_valid``,
-when the save granted in the cycle before it has landed. No save of a
-rolled-back tag is granted in the ``kill_valid`` cycle itself, which keeps
-the figure at 2 with the two-cycle save path. From then on
-each sub-log reads one pending entry per cycle from its RAM, youngest tag
-first (the highest rank tag - T mod 8), and offers it to its bank in the next
-cycle. A restore is held until ``restore_ready``, and its entry is freed when
-it is taken. Its byte enables leave out the bytes that an older pending restore
-of the same word will write, so every byte ends with its oldest saved value.
-With ``restore_ready`` high the drain takes as many cycles as the most crowded
-sub-log has restores. Reads never meet a row with a restore pending, as
-section "Speculation" shows, so the log offers them no lookup. Its own save
-grant still checks the row of every save against the pending entries and a
-rolled-back save on its way.
+Rollback done (``rb_done``) comes one cycle after ``kill_valid``, when every
+entry of the rollback is pending, and ``rb_busy`` covers both cycles. From
+then on each sub-log reads one pending entry per cycle from its RAM, youngest
+tag first (the highest rank tag - T mod 8), and offers it to its bank in the
+next cycle. No entry is offered after a cycle in which a save of its bank is
+picked, since a pick that wins has the bank's next write. The skip gates only
+the output stage, and the RAM read goes ahead, so it stays off the RAM's read
+enable. A restore is held until
+``restore_ready``, and its entry is freed when it is taken. Its byte enables
+leave out the bytes that an older pending restore of the same word will
+write, so every byte ends with its oldest saved value. With ``restore_ready``
+high and no save picked in a bank of the sub-log, the drain takes as many
+cycles as the most crowded sub-log has restores. Reads never meet a row with
+a restore pending, as section "Speculation" shows, so the log offers them no
+lookup. Its own save pick still checks the row of every save against the
+pending entries.
 
 The neighbouring units must keep these rules:
 
 - The write queues drop the queued writes of rolled-back tags at the kill.
   At a fault they trim T's writes to the bytes below i and clear their save
   requests, and at a commit they clear the save requests of its tag.
-- A head that needs a save writes only in the cycle after its save is
-  granted. No other head writes while its bank is offered a restore.
+- A head that needs a save writes only in the cycle after its save wins,
+  and then it does write unless it is dropped. No other head writes while
+  its bank is offered a restore.
+- ``save_win`` implies ``save_pick`` of the same bank.
 - A kill is sent only while ``rb_busy`` and ``drain_busy`` are low, and a
   faulted tag is issued again only once its ``tag_held`` bit is low.
 - A tag issued again while entries of its old instance are pending asks for
   no save until the drain ends.
 
 Reset clears every control flop and leaves the RAMs as they are, so a rollback
-or a drain cut by reset is abandoned. ``save_grant`` depends on ``save_req``
-and ``save_row`` of the same cycle, ``reserve_fit``, ``reserve_over`` and
-``perf_stall`` on the reservation inputs, and ``perf_drain`` on
-``restore_ready``. Every other output comes from flops. Counts are UNDO_CNT_W = max(GRP_W,
+or a drain cut by reset is abandoned. ``save_pick`` depends on ``save_req``,
+``save_tag``, ``save_row`` and the kill inputs of the same cycle,
+``reserve_fit``, ``reserve_over`` and ``perf_stall`` on the reservation
+inputs, ``perf_drain`` on ``restore_ready``, ``rb_busy`` on ``kill_valid``
+and ``tag_held`` on the commit inputs.
+Every other output comes from flops. Counts are UNDO_CNT_W = max(GRP_W,
 log2 SUB_DEPTH) + 1 bits wide.
 
 ====================  ====  =====================  ===================================
@@ -848,16 +939,17 @@ kill_be               in    8                      this lane's restored bytes of
 rb_busy               out   1                      rollback running, the rollback
                                                    performance event
 rb_done               out   1                      rollback done, one-cycle pulse
-drain_busy            out   1                      an entry is pending or a
-                                                   rolled-back save on its way
-save_req              in    BANKS                  queue head needs a save
+drain_busy            out   1                      an entry is pending
+save_req              in    BANKS                  next cycle's queue head needs a
+                                                   save
 save_tag              in    BANKS x 3
 save_row              in    BANKS x ROW_W
 save_group            in    BANKS x GRP_W          destination group J of the write
-save_grant            out   BANKS                  save taken, the head writes in
-                                                   the next cycle
+save_pick             out   BANKS                  save picked, to the read arbiter
+save_win              in    BANKS                  the pick won its bank, the head
+                                                   writes in the next cycle
 save_data             in    BANKS x 64             bank read data, two cycles
-                                                   after the grant
+                                                   after the win
 restore_valid         out   BANKS                  restore offered
 restore_row           out   BANKS x ROW_W
 restore_data          out   BANKS x 64
@@ -885,16 +977,32 @@ reads its word of each new group through its own read arbiter, and
 place in a stage of its own. One unit serves the block, next to the
 scoreboard.
 
+Request stage
+^^^^^^^^^^^^^
+
+A request is taken into a one-entry stage at the handshake. In that cycle
+the unit decodes it from the index and the operand lookup: the byte offset,
+G, whether G + 1 is needed, and the word, bank and row of each new group.
+The stage asks for those banks in the next cycle, and the lanes grant them
+ahead of every read port and save, so the stage never waits and the
+response keeps a fixed latency. ``xl_req``, ``xl_bank`` and ``xl_row`` are
+stage flops.
+
+The bank of group g of register r is (offset(r) + g) mod BANKS, where
+offset(r) is the bank of the register's group 0. The offsets are constants
+of the map, one per register, so the decode adds a few bits to a table
+entry instead of forming the skew.
+
 Near windows
 ^^^^^^^^^^^^
 
 The unit keeps one stream: the tag and operand of the last window it took,
-the operand's base register, EEW and EMUL, and the upper group H of that
-window (its only group when it had one). The words of H stay in a register
-at the shift stage. The word, bank and row of H - 1 and H + 1 are kept in
-flops. A request of the same tag and operand whose group G is H - 1, H or
-H + 1 (a near window) then needs at most one new group, always H - 1 or
-H + 1:
+the operand's base register, EEW and group count, and the upper group H of
+that window (its only group when it had one). The words of H stay in a
+register at the shift stage. The word, bank and row of H - 1 and H + 1 are
+kept in flops. A request of the same tag and operand whose group G is
+H - 1, H or H + 1 (a near window) then needs at most one new group, always
+H - 1 or H + 1:
 
 =======  ===========  ==========  =========  ======
 G        upper group  new group   requester  next H
@@ -906,105 +1014,95 @@ H - 1    needed (H)   H - 1       B          H
 H + 1    not needed   H + 1       A          H + 1
 =======  ===========  ==========  =========  ======
 
-A near window is decided in the cycle it is presented, so a stream whose
-windows move up by one group or less runs at one window per cycle. When the
-window is taken we select the candidate maps for the next H from the maps of
-H - 2, H and H + 2, which three ``dvr_map`` instances compute from flops.
+The stream's EEW is fixed, so the near compare is an equality of the index
+bits that form G with H - 1, H and H + 1, which are kept in flops already
+shifted into index position. When a near window is taken, the candidate
+maps for the next H come from the maps of H - 2, H and H + 2, formed from
+flops. Every other request (the first of a stream, a gather element, a jump
+or another operand) is a far window. Taking it moves the stream to its tag
+and operand, with its upper group as H and the maps of G - 1 to G + 2 as the
+candidates.
 
-Far windows
-^^^^^^^^^^^
+Ready
+^^^^^
 
-Every other request (the first of a stream, a gather, a jump or another
-operand) is a far window. In its first cycle the unit only latches the
-request, its group J, the byte shift and the maps of J - 1 to J + 2 from four
-``dvr_map`` instances, and the ready stays low. From the next cycle the same
-request asks for J on requester A and, when needed, J + 1 on requester B.
-Both are granted together when they are in different banks. When the map
-puts J and J + 1 in one bank (design review finding R2), B asks only after A
-has been granted, so the two take consecutive grants and the ready comes
-with the second. A group granted before the ready is kept in an early
-register until the shift stage. When a far window is taken, its upper group
-becomes H and the stream moves to its tag and operand.
+``s_xl_ready`` is high when the stage is free, the request's groups are
+clear of RAW and no read-port request of the lane is about to turn urgent:
 
-A far window thus takes two cycles at the earliest, and three when its two
-groups share a bank. The specification (Cross-lane reads) gives two cycles
-for a window that needs two new groups in one bank, so this is one cycle
-more. The extra cycle is the decode, which the port timing below does not
-allow in the ready path.
+- A near window needs its new group's readiness, ``raw_ok`` of the
+  candidate, which the scoreboard answers from flops for the candidate words
+  (also flops). A window of held groups needs nothing.
+- A far window needs ``lk_written``, a flag per cross-lane operand that the
+  scoreboard computes a cycle ahead: every group of the register group is
+  clear of RAW.
+- A refused request needs nothing.
 
-The map gives such same-bank neighbours only at some shapes. At one lane and
-two banks (lane1) they are the boundaries after v0, v2, v3, v4, v6, v8, v10,
-v11, v12, v14, v15, v16, v18, v19, v20, v22, v24, v26, v27, v28 and v30, so
-every even-to-odd one and five odd-to-even ones. At wide it is the boundary
-after v15. Large, small and elen32 have none. A register group never spans
-v15 and v16, since both are aligned to every EMUL, so a window never needs
-that pair.
+No older writer can reopen a group, so a group clear at the handshake is
+still clear when its bank is read, and the stage's requests go to the
+lanes without a RAW check. The ready thus depends on the request only
+through the lookup, the error compares and the near compare.
 
-Timing
-^^^^^^
+The stage is busy in the cycle after a far window whose two groups lie in
+one bank (design review finding R2). Such a window asks for G in the first
+cycle and for G + 1 in the second, so its last grant comes two cycles after
+the handshake. The map gives same-bank neighbours only at some shapes. At
+one lane and two banks (lane1) they are the boundaries after v0, v2, v3, v4,
+v6, v8, v10, v11, v12, v14, v15, v16, v18, v19, v20, v22, v24, v26, v27,
+v28 and v30, so every even-to-odd one and five odd-to-even ones. At wide it
+is the boundary after v15. Large, small and elen32 have none. A register
+group never spans v15 and v16, since both are aligned to every EMUL, so a
+window never needs that pair.
 
-The ready must be valid 1,042 ps before the clock edge and the index arrives
-1,042 ps after the previous one, which leaves 520 ps from index to ready. A
-decode of the index in that cycle (the shift by EEW, the word address, the
-skew sum and the bank) followed by the bank arbitration in the lanes does
-not fit. We therefore keep everything but the index in flops:
+Read-port bound
+^^^^^^^^^^^^^^^
 
-- The stream's EEW is fixed, so the index bits that form G are known before
-  the index arrives. We compare them for equality with H - 1, H and H + 1,
-  which are kept in flops already shifted into index position, together with
-  the bit masks of the group and of the byte offset.
-- ``xl_bank`` and ``xl_row`` depend only on flops. Requester A carries H + 1
-  or J and requester B carries H - 1 or J + 1, so the lanes can compare banks
-  before the index arrives, and only ``xl_req`` is late.
-- ``raw_ok`` answers the query words, which come from flops, so it is early
-  as well.
-- The operand lookup and the error checks run in parallel with the request
-  path and meet it only at the ready. ``xl_req`` does not wait for them,
-  because a request that matches the stream can be refused only against the
-  protocol (a killed tag presented after the kill cycle). Such a request may
-  take a bank read, whose data is dropped.
+A stage request beats every read port, so the stage must stop early enough
+that no port is beaten once it is urgent. A port request can lose every
+cycle of its first NR, and once urgent only to the other urgent ports, at
+most NR - 1 of them, so it is granted within 2 x NR - 1 cycles as long as
+no stage grant falls on or after its urgent cycle. The stage therefore
+stops while a read-port request would be urgent by the request's last
+grant: a request that reads no bank stops while one has waited NR cycles,
+a near window with a new group at NR - 1, and a far window at NR - 2,
+because it may be a same-bank pair. The unit keeps its own copy of the
+lane's wait counts from ``rd_req`` and lane 0's ``rd_grant``, so the stop
+comes from flops (``urgent_in_reg``).
 
-The index to ready path is then a masked VL_W-bit compare, the request
-valid, the lanes' arbitration and lane 0's grant. A far window moves its
-decode into a cycle of its own, which is where its extra cycle comes from.
-
-A synthesis estimate of the unit alone at the large build, at the slow corner
-and with port buffers, gives about 270 ps from the index to ``xl_req`` and
-140 ps from ``xl_grant`` to ``s_xl_ready``. That leaves little of the 520 ps,
-less clock uncertainty, for the lanes' arbitration and the grant's way back.
-The connected path, through lane 0's arbiter, has not been timed yet.
+Stopping every request only at NR, as the specification (Cross-lane reads)
+states, is not enough. The read arbiter's unit test with a full-rate stage
+that stopped there saw a port wait 2 x NR cycles at small. The unit test of
+``dvr_xlane`` and ``dvr_xlane_chk`` check the rule above.
 
 Response
 ^^^^^^^^
 
-A window taken in cycle t reads its banks in t + 1, the lanes merge the
-bypass overlay and return the words in t + 3, and the shift stage forms the
-window in t + 3 from the new words, the held group and the early register.
-The response is valid in t + 4 (XL_LATENCY) and is driven from flops. Bytes
-past the end of the register group are zero. When the group ends at a group
-boundary, no upper group is read there and the shifter fills with zeros.
-When a fractional group ends inside group 0, the lower group is ANDed with a
-byte mask at the shift stage. The mask is decoded from the fraction code,
-which travels down the response pipeline with the shift amount, so the
-index-to-ready path does not see it. The held register takes the upper
-group (or the masked lower group) of every window that is not refused.
+A window taken in cycle t asks for its banks in t + 1 (G + 1 of a same-bank
+pair in t + 2). The lanes merge the bypass overlay and return the words
+three cycles after the grant. Words granted in t + 1 wait a cycle in a
+register, so the shift stage in t + 5 has every group, and the response is
+valid in t + 6 (XL_LATENCY) from flops, the latency of a same-bank pair.
+Bytes past the end of the register group are zero. When the group ends at a
+group boundary, no upper group is read there and the shifter fills with
+zeros. When a fractional group ends inside group 0, the lower group is
+ANDed with a byte mask at the shift stage. The held register takes the
+upper group (or the masked lower group) of every window that is not
+refused.
 
-A refused request is taken in its first cycle and answered with zero data,
+A refused request is answered at the same latency with zero data,
 ``m_xl_err`` and the first code that applies, in this order: ERR_NOTAG,
 ERR_OPERAND (not declared, or declared without the cross-lane flag),
 ERR_RANGE (byte o at or past the end of the register group) and ERR_ORDER
 (the operand was released). It leaves the stream alone. A request must be
-held unchanged until it is taken, as at the read ports, unless its tag is
-killed.
+held unchanged until it is taken, unless its tag is killed.
 
-The request with ``s_xl_last`` ends the stream, and the release
-(``rel_valid`` with the tag and operand) follows in the next cycle from a
-flop. Its banks are read in the cycle of the release, so the scoreboard
-keeps holding younger writers through that cycle and clears the hold flag at
-its end. The lookup, however, must refuse a request of the same operand in
-that cycle with ERR_ORDER, so ``lk_released`` also takes a matching
-``rel_valid`` of the same cycle. ``kill_valid`` ends the stream and drops a
-far window in decode. Responses of windows taken before the kill still come.
+The request with ``s_xl_last`` ends the stream. The release (``rel_valid``
+with the tag and operand) comes with its last grant, in t + 1, or t + 2 for
+a pair, and the scoreboard clears the hold flag at the end of that cycle.
+A younger write is thus accepted no earlier than the bank read of the last
+grant and never reaches it through the bypass. The stage itself refuses a
+request of the same operand in t + 1 with ERR_ORDER, because the release of
+a pair has not reached the lookup then. ``kill_valid`` ends the stream.
+Windows already taken still read their banks and are answered.
 
 Scoreboard hooks
 ^^^^^^^^^^^^^^^^
@@ -1013,41 +1111,28 @@ The scoreboard provides the following.
 
 - Operand lookup for ``s_xl_tag`` and ``s_xl_opnd`` in the same cycle, as
   for a read port: ``lk_inflight``, ``lk_xlane`` (declared with the
-  cross-lane flag), ``lk_released``, ``lk_base``, ``lk_eew``, ``lk_emul``
-  (log2 of the registers in the group, 0 for a fraction and for EEW 1),
-  ``lk_frac`` (log2 of 1 / EMUL for a fraction, 0 otherwise) and ``lk_age``.
-  These fields are kept per operand from issue. ``lk_released`` is high once
-  the hold flag is clear, and also in the cycle of a ``rel_valid`` that names
-  the same tag and operand.
+  cross-lane flag), ``lk_released``, ``lk_written``, ``lk_base``,
+  ``lk_eew``, ``lk_emul`` (log2 of the registers in the group, 0 for a
+  fraction and for EEW 1) and ``lk_frac`` (log2 of 1 / EMUL for a fraction,
+  0 otherwise). ``lk_released`` is high once the hold flag is clear, and
+  also in the cycle of a ``rel_valid`` that names the same tag and operand.
+- ``lk_written`` comes from a flop per cross-lane operand, computed a cycle
+  ahead from the next closed bitmap: no older slot in flight has an open
+  group inside the operand's register group. An operand issued in the cycle
+  is checked against every slot in flight. The lookup ANDs it with the
+  restore-drain hold of the tag.
 - ``lk_drop``, high when the request's tag is in the set killed by this
   cycle's kill handshake. The request is neither taken nor answered.
 - RAW readiness of two query words. ``raw_ok[k]`` is high when no older
   instruction in flight has ``raw_word[k]`` in an open destination group. It
-  must depend only on flops and on ``raw_tag`` and ``raw_word``, which come
-  from flops. A closing write accepted in cycle c is therefore seen in
+  depends only on flops, so a closing write accepted in cycle c is seen in
   c + 1, as at the read ports.
 - The hold. A cross-lane operand blocks every younger writer of its register
-  group from issue until its release or a kill. The write-accept WAR check
-  takes it like a read-port operand that has not been read to its end, with
-  the whole register group ahead of its pointer. At a fractional EMUL the
-  hold covers the whole register.
-- ``rel_valid``, ``rel_tag`` and ``rel_opnd`` set the released flag, which
-  gives ERR_ORDER to a later request and lets the slot retire.
+  group from issue until its release or a kill, as a read-port operand that
+  has not been read to its end. At a fractional EMUL the hold covers the
+  whole register.
 - ``kill_valid`` is the rollback the scoreboard sends to the lanes one cycle
   after the kill handshake.
-
-Read arbiter hooks
-^^^^^^^^^^^^^^^^^^
-
-Each ``dvr_rdarb`` takes XL_REQS (2) more requesters, numbered NR and
-NR + 1 after the ports and ahead of the save. They rank among themselves and
-against the ports as the ports do: urgent after NR cycles, the longest wait
-first, then the age rank (``xl_age``), then the number. A save never wins
-over a cross-lane request, which keeps every wait within 2 x NR - 1 cycles
-(see ``dvr_rdarb``). A granted cross-lane read goes through the bank read and
-the bypass overlay exactly as a port read, and its merged word is returned
-on ``xl_rd_data`` in t + 3. All lanes take the same decisions, and the top
-passes lane 0's ``xl_grant`` and the words of every lane.
 
 Ports
 ^^^^^
@@ -1061,28 +1146,28 @@ lk_inflight           in    1                lookup of s_xl_tag, same cycle
 lk_xlane              in    1                operand declared cross-lane
 lk_released           in    1                operand's last request taken
 lk_drop               in    1                tag killed in this cycle
+lk_written            in    1                register group clear of RAW
 lk_base               in    REG_W            base register
 lk_eew                in    3                EEW code
 lk_emul               in    2                log2 of the registers in the group
 lk_frac               in    2                log2 of 1 / EMUL for a fraction
-lk_age                in    3                age rank of the tag
 raw_tag               out   3                reader of the query words, flops
-raw_word              out   2 x WORD_W       query words, flops
+raw_word              out   2 x WORD_W       H + 1 and H - 1, flops
 raw_ok                in    2                query word clear of RAW, early
-rel_valid             out   1                release, cycle after last, flops
+rel_valid             out   1                release, with the last grant
 rel_tag               out   3
 rel_opnd              out   2
 kill_valid            in    1                rollback, cycle after the handshake
-xl_req                out   2                requests A and B, late
+rd_req                in    NR               read requests, for the wait counts
+rd_grant              in    NR               lane 0's read grants
+xl_req                out   2                requests A and B, flops
 xl_bank               out   2 x BANK_W       banks, flops
 xl_row                out   2 x ROW_W        rows, flops
-xl_age                out   3                age rank, lk_age
-xl_grant              in    2                lane 0's grants, same cycle
 xl_rd_data            in    2 x DLEN         words of every lane, grant + 3
 ====================  ====  ===============  ====================================
 
-``s_xl_ready`` depends on the request, the lookup and ``xl_grant`` of the
-same cycle, and ``xl_req`` on the request, the lookup and ``raw_ok``. The
-``m_xl_*`` outputs, ``raw_*`` and ``rel_*`` come from flops. Reset clears the
-stream, the far window, the response pipeline and the release, and while
-``rst_n`` is low the ready, the requests and the response valid are low.
+``s_xl_ready`` depends on the request through the lookup, the error
+compares and the near compare. Every other output comes from flops. Reset
+clears the stream, the stage, the wait counts and the response pipeline,
+and while ``rst_n`` is low the ready, the requests and the response valid
+are low.

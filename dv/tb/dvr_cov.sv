@@ -185,11 +185,12 @@ module dvr_cov #(
   assign lk_eew = u_xlane.lk_eew;
   assign lk_emul = u_xlane.lk_emul;
   assign lk_frac = u_xlane.lk_frac;
-  assign near_take = u_xlane.near_take;
-  assign far_take = u_xlane.far_take;
-  assign far_same_bank_reg = u_xlane.far_same_bank_reg;
-  assign xl_ctx_valid = u_xlane.ctx_valid_reg;
-  assign xl_ctx_tag = u_xlane.ctx_tag_reg;
+  // The cross-lane checker keeps the stream the specification defines
+  assign near_take = u_xlane.u_chk.take_ok && u_xlane.u_chk.near;
+  assign far_take = u_xlane.u_chk.take_ok && !u_xlane.u_chk.near;
+  assign far_same_bank_reg = u_xlane.u_chk.take_pair;
+  assign xl_ctx_valid = u_xlane.u_chk.ref_valid;
+  assign xl_ctx_tag = u_xlane.u_chk.ref_tag;
 
   // ISSUE
   logic iss_take;

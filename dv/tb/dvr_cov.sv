@@ -170,7 +170,7 @@ module dvr_cov #(
   assign wq_valid_reg = g_lane[0].u_lane.u_wrbuf.wq_valid_reg;
   assign wq_drop = g_lane[0].u_lane.u_wrbuf.wq_drop;
   assign save_req = g_lane[0].u_lane.u_undo.save_req;
-  assign save_grant = g_lane[0].u_lane.u_undo.save_grant;
+  assign save_grant = g_lane[0].u_lane.u_wrbuf.save_grant;
   assign read_valid_reg = g_lane[0].u_lane.u_undo.read_valid_reg;
   assign pend_reg = g_lane[0].u_lane.u_undo.pend_reg;
   assign entry_share_reg = g_lane[0].u_lane.u_undo.entry_share_reg;

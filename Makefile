@@ -85,7 +85,7 @@ gate:
 
 # CI
 ci:
-	@for target in lint test elab formal mutants; do \
+	@for target in lint test elab formal mutants coverage; do \
 	  echo "== make $$target"; $(MAKE) --no-print-directory $$target || exit 1; \
 	done
 

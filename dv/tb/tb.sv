@@ -1502,6 +1502,8 @@ module tb #(
   `include "tests_undo.svh"
   `include "tests_xlane.svh"
   `include "tests_wrport.svh"
+  `include "tests_rate.svh"
+  `include "tests_cov.svh"
 
   // RUN
   initial begin
@@ -1574,6 +1576,12 @@ module tb #(
       "wrport_kill_sweep": test_wrport_kill_sweep();
       "wrport_stream": test_wrport_stream();
       "wrport_errors": test_wrport_errors();
+      "xlane_gather_rate": test_xlane_gather_rate();
+      "xlane_bound": test_xlane_bound();
+      "save_rate": test_save_rate();
+      "v5_restore_save": test_v5_restore_save();
+      "cov_xlane_ports": test_cov_xlane_ports();
+      "cov_xlane_reset": test_cov_xlane_reset();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

@@ -353,3 +353,95 @@ model. The fixes went into the contract before the RTL was finished.
      - low
      - The pipeline model now follows the connected timing.
      - ``make model``
+
+Review of the timing revision
+-----------------------------
+
+The first synthesis of the connected design missed 384 MHz by 0.98 ns, on
+the write acceptance path, the read and load ready paths and several paths
+from the central units into the lanes. The plan was revised: port budgets
+from the contract that requesters launch from flops, a port stage at each
+write port, saves in their write's bank cycle, an oldest load that drains at
+one return per cycle, gathers at one window per cycle, and registered kill
+and commit fan-out. One reviewer who had no part in the revision broke it
+from the requirements and the plan before its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - A first write of tag 5 heads its bank queue with its save granted when
+       tag 5 is killed. The registered kill reaches the lanes a cycle late,
+       so the write lands and its save reaches the log as a live entry that
+       the kill never marked. Killed data stays in the register, and the
+       stray entry is later restored under the reissued tag. The same for a
+       fault.
+     - high
+     - The kill takes effect from its own cycle. A write or save of a killed
+       tag that reaches a queue, a bank or the log in the registered window
+       is dropped or lands restore-pending, the killed tag's reservations
+       stay until its saves in flight have landed, and rollback done keeps
+       its fixed latency of three cycles.
+     - ``tb/wrport_kill_sweep/small/1``, ``tb/wrport_kill_sweep/large/1``
+       and ``tb/wrport_kill_sweep/narrow/1`` (kill and fault swept over the
+       cycles of a first write's way), ``unit/undo/*`` (a save read in the
+       kill cycle is dropped), the pipeline Murphi model (``make model``)
+   * - V2
+     - A gather at random indices: the far-window decode and the
+       arbitration of NR + 2 requesters in one cycle come to about 18 gate
+       levels, against the 990 ps that the port budgets leave.
+     - high
+     - A request stage at the cross-lane port with ready from flops. Its
+       request takes its banks in the next cycle ahead of every other
+       requester, so the response comes six cycles after the handshake.
+       Far windows are taken only while the operand is fully written, near
+       windows on the readiness flop, and no window while a read-port
+       request is close enough to its bound that the window's grants could
+       push it past (NR, NR - 1 or NR - 2 cycles by window kind).
+     - ``tb/xlane_gather_rate/small/1``, ``tb/xlane_gather_rate/large/1``,
+       ``tb/xlane_gather_rate/lane1/1`` (one window per cycle, asserted),
+       ``tb/xlane_bound/elen32/1`` (2 x NR against a full-rate gather),
+       ``unit/xlane/*``
+   * - V3
+     - One write port shared by a slow divider and a fast adder. The
+       younger adder's writes fill the pool, held by WAW behind the
+       divider's, and the refused divider write can never enter.
+     - high
+     - A refused write may be withdrawn or replaced, a third entry of the
+       port stage is kept for the oldest tag with open destination groups,
+       and the block shows that tag from a flop, so a shared port offers
+       its write.
+     - ``tb/wrport_kept_entry/*`` (the kept entry, on the same and on
+       another port), ``tb/wrport_stream/*`` (one write per cycle per
+       port), ``tb/waw_shared_port/*``, the stage checker
+       ``dvr_wrport_chk``
+   * - V4
+     - With acceptance counted at the handshake, a younger writer's write on
+       another port passes WAW and enters the bank before an older closing
+       write still waiting in its stage, so the group ends with the older
+       data, and a read granted after the handshake misses the older write.
+     - high
+     - Acceptance is entry into the bank queue for every port, shown at the
+       ports by a pulse a cycle later. A write in a port stage is visible to
+       no read and closes nothing, and the chaining rule counts from the
+       pulse.
+     - ``tb/wrport_closing_order/*``, ``tb/wrport_partial_order/*``, the
+       chaining checker ``dvr_chaining_chk`` in every top-level run
+   * - V5
+     - A save for tag 4's first write to v0 g2 is granted a cycle ahead, and
+       in that cycle the restore drain takes the bank's write. The write
+       waits, its save lands, and when the write goes it saves again: two
+       entries for one (tag, group), the second without a reservation.
+     - high
+     - A save pick reserves its bank's write for the next cycle, and the
+       restore drain skips that bank in that cycle.
+     - ``tb/v5_restore_save/small/1``, ``tb/v5_restore_save/large/1``,
+       ``unit/undo/*`` (removing the skip fails it), the lane checker's one
+       save per (tag, group) in every top-level run, and the saved-copy
+       proof (``make formal``)

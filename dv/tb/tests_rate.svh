@@ -46,6 +46,8 @@
   longint rate_windows;
   longint rate_far;
   longint rate_double;
+  bit rate_last_double;  // the last window taken needed two groups of one bank
+  longint rate_tail_double;  // rounds ending on such a window, with no cycle after it to count
   longint rate_held_urgent;
   longint rate_ready_wrong[2];  // cycles with the ready low where it must be high, and high where low
 
@@ -96,6 +98,7 @@
     if (urgent && !s_xl_ready) rate_held_urgent++;
     if (!s_xl_ready) return;
     rate_windows++;
+    rate_last_double = !near && same;
     if (!near) rate_far++;
     if (!near && same) begin
       rate_double++;
@@ -156,6 +159,7 @@
       rate_xl_cycle(ins, 0, "xlane_gather_rate");
     end
     if (first >= 0 && last >= first) cycles += last - first + 1;
+    if (rate_last_double) rate_tail_double++;
     xl_write_dest(ins, none, "gather destination");
     xl_finish(ins);
   endtask
@@ -174,12 +178,12 @@
              (cycles != 0) ? real'(rate_windows) / real'(cycles) : 0.0, rate_far, rate_double);
     rate_ready_summary("xlane_gather_rate");
     if (rate_far == 0) fail("xlane_gather_rate took no far window");
-    if (cycles != rate_windows + rate_double)
+    if (cycles != rate_windows + rate_double - rate_tail_double)
       fail($sformatf(
-           "xlane_gather_rate: %0d windows took %0d cycles, %0d with one cycle after each same-bank window",
+           "xlane_gather_rate: %0d windows took %0d cycles, %0d with one cycle after each same-bank window but the last of a round",
            rate_windows,
            cycles,
-           rate_windows + rate_double
+           rate_windows + rate_double - rate_tail_double
            ));
     xl_close("xlane_gather_rate");
   endtask

@@ -445,3 +445,57 @@ from the requirements and the plan before its RTL.
        ``unit/undo/*`` (removing the skip fails it), the lane checker's one
        save per (tag, group) in every top-level run, and the saved-copy
        proof (``make formal``)
+
+Review of the keep-rule trial
+-----------------------------
+
+The chained stream misses its grant target, and one cause traced to the
+block was design review finding T3: open instructions that never use the
+load port keep a transfer-buffer entry each, so the next load's tag is
+refused while the buffer has free entries. A change was proposed: every open
+instruction other than the oldest keeps an entry only once it has taken a
+return. A reviewer who had no part in it broke it before its RTL. A prototype
+gained 1.2 points at seed 1 and 1.6 at seed 2, and the change was not taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - K1
+     - The oldest open instruction is an FMA, a load that has returned a
+       group comes next and a younger load to the same register follows.
+       Under the new rule the younger load takes five entries, all held by
+       WAW and WAR, so the older load gets one entry in a two-cycle loop
+       and returns at half rate, which caps the gain.
+     - medium
+     - Not taken. The gain was within about a point and a half and the
+       target stays missed. A later trial must compare several seeds.
+     - ``tb/chain_stream/large/1`` (figure and breakdown)
+   * - K2
+     - The interface text said "once it has returned a group", while the
+       flag was set by any return, partial returns included, so a model
+       written from the text would disagree with the block.
+     - medium
+     - Not taken with the change. A flag of this kind must be defined once
+       in the specification, set by every return taken without error.
+     - not a test
+   * - K3
+     - The flag was cleared only at issue, so after reset it was unknown,
+       and an issue and a return of the same slot in one cycle had no
+       priority.
+     - medium
+     - Not taken with the change. Such a flag must be reset, and the clear
+       at issue must win.
+     - not a test
+   * - K4
+     - The proposal's breakdown counted some stalls twice, and its estimate
+       of two to five points disagreed with the prototype's measurement.
+     - low
+     - The design notes give the corrected breakdown and the measured
+       figures.
+     - not a test

@@ -1089,7 +1089,6 @@ module dvr_save_props #(
     read_share_reg,
     read_row_reg,
     land_valid_reg,
-    land_pend,
     land_tag_reg,
     land_group_reg,
     land_share_reg,
@@ -1130,7 +1129,6 @@ module dvr_save_props #(
   input logic [NSUB*SHARE_W-1:0] read_share_reg;
   input logic [NSUB*ROW_W-1:0] read_row_reg;
   input logic [NSUB-1:0] land_valid_reg;
-  input logic [NSUB-1:0] land_pend;
   input logic [NSUB*TAG_W-1:0] land_tag_reg;
   input logic [NSUB*GRP_W-1:0] land_group_reg;
   input logic [NSUB*SHARE_W-1:0] land_share_reg;
@@ -1157,13 +1155,16 @@ module dvr_save_props #(
 
   // SAVED COPIES
   // Entries, saves reading their bank and saves landing that hold the
-  // watched group's old word, and where each one sits.
+  // watched group's old word, and where each one sits. A save on its way
+  // counts as live, since a kill turns it pending only as it lands, in the
+  // same cycle as the live entries.
   logic [BANKS-1:0] bank_q;  // bank and row of the watched save
   logic [ROW_W-1:0] row_q;
   logic [CNT_W-1:0] copies;
-  logic copy_live;  // live entry, or a save that will land live
-  logic copy_pending;  // pending entry, or a rolled-back save landing
+  logic copy_live;  // live entry or a save on its way
+  logic copy_pending;
   logic copy_away;  // kept for another bank or row than the save's
+  logic copy_read;  // a save reading its bank
 
   always_comb begin
     logic [BANK_W-1:0] bank;
@@ -1173,6 +1174,7 @@ module dvr_save_props #(
     copy_live = 1'b0;
     copy_pending = 1'b0;
     copy_away = 1'b0;
+    copy_read = 1'b0;
     for (int e = 0; e < UNDO_DEPTH; e++) begin
       hit = (live_reg[e] || pend_reg[e]) && entry_tag_reg[e*TAG_W+:TAG_W] == watch_tag &&
           entry_group_reg[e*GRP_W+:GRP_W] == watch_group;
@@ -1189,35 +1191,38 @@ module dvr_save_props #(
       bank = BANK_W'((int'(read_share_reg[s*SHARE_W+:SHARE_W]) << SUB_W) + s);
       copies = copies + CNT_W'(hit);
       copy_live = copy_live | hit;
+      copy_read = copy_read | hit;
       copy_away = copy_away | (hit && (!bank_q[bank] || read_row_reg[s*ROW_W+:ROW_W] != row_q));
       hit = land_valid_reg[s] && land_tag_reg[s*TAG_W+:TAG_W] == watch_tag &&
           land_group_reg[s*GRP_W+:GRP_W] == watch_group;
       bank = BANK_W'((int'(land_share_reg[s*SHARE_W+:SHARE_W]) << SUB_W) + s);
       copies = copies + CNT_W'(hit);
-      copy_live = copy_live | (hit && !land_pend[s]);
-      copy_pending = copy_pending | (hit && land_pend[s]);
+      copy_live = copy_live | hit;
       copy_away = copy_away | (hit && (!bank_q[bank] || land_row_reg[s*ROW_W+:ROW_W] != row_q));
     end
   end
 
   // SPECIFIED STATE
-  // Saved from its grant to the commit or rollback of its tag, then
-  // restoring until its restore is taken. A fault frees the saves of the
-  // faulting tag's groups below the fault group.
-  logic watch_grant;
+  // Saved from its win to the commit or rollback of its tag, then restoring
+  // until its restore is taken. A fault frees the saves of the faulting
+  // tag's groups below the fault group. A save that reads its bank in the
+  // kill cycle restores nothing, because its head is dropped or trimmed in
+  // that cycle and never writes the old bytes.
+  logic watch_win;
   logic watch_commit;
   logic watch_kill;
   logic watch_freed;
+  logic won_q;  // the watched save won in the last cycle
   logic saved_q;
   logic restoring_q;
   logic restored_q;  // the watched row was restored in the last cycle
 
   always_comb begin
-    watch_grant = 1'b0;
+    watch_win = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
       if (save_win[b] && save_tag[b*TAG_W+:TAG_W] == watch_tag &&
           save_group[b*GRP_W+:GRP_W] == watch_group) begin
-        watch_grant = 1'b1;
+        watch_win = 1'b1;
       end
     end
   end
@@ -1228,10 +1233,12 @@ module dvr_save_props #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      won_q <= 1'b0;
       saved_q <= 1'b0;
       restoring_q <= 1'b0;
       restored_q <= 1'b0;
     end else begin
+      won_q <= watch_win;
       restored_q <= 1'b0;
       for (int b = 0; b < BANKS; b++) begin
         if (restore_valid[b] && restore_ready[b] && bank_q[b] &&
@@ -1244,14 +1251,14 @@ module dvr_save_props #(
           row_q  <= save_row[b*ROW_W+:ROW_W];
         end
       end
-      if (watch_grant) begin
+      if (watch_win) begin
         saved_q <= 1'b1;
       end
       if (watch_commit || watch_kill) begin
         saved_q <= 1'b0;
       end
       if (saved_q && watch_kill) begin
-        restoring_q <= !watch_freed;
+        restoring_q <= !watch_freed && !won_q;
       end
       if (restoring_q && copies == '0) begin
         restoring_q <= 1'b0;
@@ -1275,11 +1282,15 @@ module dvr_save_props #(
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !saved_q || !copy_pending);
   a_save_pending :
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !restoring_q || !copy_live);
+  a_save_reading :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF won_q == copy_read);
 
   c_save_committed :
   cover property (@(posedge clk) disable iff `DVR_PROPS_OFF saved_q && watch_commit);
   c_save_restored :
   cover property (@(posedge clk) disable iff `DVR_PROPS_OFF restoring_q && restored_q);
+  c_save_dropped :
+  cover property (@(posedge clk) disable iff `DVR_PROPS_OFF saved_q && won_q && watch_kill);
 
 endmodule
 

@@ -27,6 +27,7 @@ module dvr_formal_undo #(
     save_tag,
     save_row,
     save_group,
+    save_win,
     save_data,
     restore_ready,
     watch_save_tag,
@@ -55,6 +56,7 @@ module dvr_formal_undo #(
   input logic [BANKS*TAG_W-1:0] save_tag;
   input logic [BANKS*ROW_W-1:0] save_row;
   input logic [BANKS*GRP_W-1:0] save_group;
+  input logic [BANKS-1:0] save_win;
   input logic [BANKS*WORD_BITS-1:0] save_data;
   input logic [BANKS-1:0] restore_ready;
 
@@ -68,7 +70,7 @@ module dvr_formal_undo #(
   logic rb_busy;
   logic rb_done;
   logic drain_busy;
-  logic [BANKS-1:0] save_grant;
+  logic [BANKS-1:0] save_pick;
   logic [NSLOT-1:0] tag_held;
 
   dvr_undo #(
@@ -105,7 +107,8 @@ module dvr_formal_undo #(
       .save_tag(save_tag),
       .save_row(save_row),
       .save_group(save_group),
-      .save_grant(save_grant),
+      .save_pick(save_pick),
+      .save_win(save_win),
       .save_data(save_data),
       .restore_valid(),
       .restore_row(),
@@ -140,7 +143,7 @@ module dvr_formal_undo #(
   // issued during a drain send no save before it ends.
   logic [NSLOT-1:0] open_q;
   logic [NSLOT-1:0] late_q;  // issued while a drain ran
-  logic [NSLOT*NSUB*UNDO_CNT_W-1:0] left_q;  // reserved entries not yet granted a save
+  logic [NSLOT*NSUB*UNDO_CNT_W-1:0] left_q;  // reserved entries not yet won by a save
   logic [NSLOT-1:0] watch_done_q;  // watched group saved by this instance of its tag
   logic [NSLOT-1:0] retired_q;  // committed, with saves still on their way
 
@@ -157,7 +160,7 @@ module dvr_formal_undo #(
         retired_q[cmt_tag] <= 1'b1;
       end
       for (int b = 0; b < BANKS; b++) begin
-        if (save_grant[b]) begin
+        if (save_win[b]) begin
           left_q[(int'(save_tag[b*TAG_W+:TAG_W])*NSUB+(b%NSUB))*UNDO_CNT_W+:UNDO_CNT_W] <=
               left_q[(int'(save_tag[b*TAG_W+:TAG_W])*NSUB+(b%NSUB))*UNDO_CNT_W+:UNDO_CNT_W] - 1'b1;
           if (save_tag[b*TAG_W+:TAG_W] == watch_save_tag &&
@@ -200,16 +203,19 @@ module dvr_formal_undo #(
       end
 
       // A kill names its tag and younger ones, none of them committed, and
-      // comes only while no rollback or drain runs.
+      // comes only while no rollback or drain runs. The log's rb_busy
+      // includes kill_valid itself, so the rule reads rb_done.
       if (kill_valid) begin
         assume (kill_set[kill_tag] && (kill_set & retired_q) == '0);
-        assume (!rb_busy && !drain_busy);
+        assume (!rb_done && !drain_busy);
         assume (!(cmt_valid && kill_set[cmt_tag]));
       end
 
       // Saves come from open tags within their reservation. A group lives in
-      // one bank, and the watched one is saved once.
+      // one bank, and the watched one is saved once. The read arbiter lets
+      // only a picked save win.
       for (int b = 0; b < BANKS; b++) begin
+        assume (!save_win[b] || save_pick[b]);
         if (save_req[b]) begin
           assume (open_q[save_tag[b*TAG_W+:TAG_W]]);
           assume (!(late_q[save_tag[b*TAG_W+:TAG_W]] && drain_busy));
@@ -230,7 +236,9 @@ module dvr_formal_undo #(
   // Induction needs the log's own bookkeeping tied to the tag life above.
   // Reservations are taken off when a save lands live, so a save on its way
   // still counts as reserved. The room offered is bounded only where a
-  // reservation may be taken, which is all the proof needs.
+  // reservation may be taken, which is all the proof needs. A save of a
+  // killed tag never reaches the landing stage, so every landing save of an
+  // open tag is booked.
   localparam integer CNT_W = UNDO_CNT_W + 4;
 
   logic [NSLOT-1:0] open_reg;
@@ -242,7 +250,6 @@ module dvr_formal_undo #(
   logic [NSUB-1:0] read_valid_reg;
   logic [NSUB*TAG_W-1:0] read_tag_reg;
   logic [NSUB-1:0] land_valid_reg;
-  logic [NSUB-1:0] land_kill_reg;
   logic [NSUB*TAG_W-1:0] land_tag_reg;
   logic saved_q;
   logic copy_live;
@@ -256,7 +263,6 @@ module dvr_formal_undo #(
   assign read_valid_reg = u_undo.read_valid_reg;
   assign read_tag_reg = u_undo.read_tag_reg;
   assign land_valid_reg = u_undo.land_valid_reg;
-  assign land_kill_reg = u_undo.land_kill_reg;
   assign land_tag_reg = u_undo.land_tag_reg;
   assign saved_q = u_undo.u_save_props.saved_q;
   assign copy_live = u_undo.u_save_props.copy_live;
@@ -277,7 +283,7 @@ module dvr_formal_undo #(
     aux_owned = (live_reg & pend_reg) == '0;
     aux_pending = 1'b1;
     for (int s = 0; s < NSUB; s++) begin
-      used = CNT_W'(land_valid_reg[s] && land_kill_reg[s]);
+      used = '0;
       for (int i = 0; i < SUB_DEPTH; i++) begin
         used = used + CNT_W'(live_reg[s*SUB_DEPTH+i] || pend_reg[s*SUB_DEPTH+i]);
       end
@@ -285,8 +291,7 @@ module dvr_formal_undo #(
         used = used + CNT_W'(reserved_reg[(t*NSUB+s)*UNDO_CNT_W+:UNDO_CNT_W]);
         booked = CNT_W'(left_q[(t*NSUB+s)*UNDO_CNT_W+:UNDO_CNT_W]) +
             CNT_W'(read_valid_reg[s] && read_tag_reg[s*TAG_W+:TAG_W] == TAG_W'(t)) +
-            CNT_W'(land_valid_reg[s] && !land_kill_reg[s] &&
-                   land_tag_reg[s*TAG_W+:TAG_W] == TAG_W'(t));
+            CNT_W'(land_valid_reg[s] && land_tag_reg[s*TAG_W+:TAG_W] == TAG_W'(t));
         if (open_reg[t] ? CNT_W'(reserved_reg[(t*NSUB+s)*UNDO_CNT_W+:UNDO_CNT_W]) != booked :
             reserved_reg[(t*NSUB+s)*UNDO_CNT_W+:UNDO_CNT_W] != '0 ||
             left_q[(t*NSUB+s)*UNDO_CNT_W+:UNDO_CNT_W] != '0) begin
@@ -304,12 +309,6 @@ module dvr_formal_undo #(
       end
       if (pend_reg[e] && open_q[entry_tag_reg[e*TAG_W+:TAG_W]] &&
           !late_q[entry_tag_reg[e*TAG_W+:TAG_W]]) begin
-        aux_pending = 1'b0;
-      end
-    end
-    for (int s = 0; s < NSUB; s++) begin
-      if (land_valid_reg[s] && land_kill_reg[s] && open_q[land_tag_reg[s*TAG_W+:TAG_W]] &&
-          !late_q[land_tag_reg[s*TAG_W+:TAG_W]]) begin
         aux_pending = 1'b0;
       end
     end

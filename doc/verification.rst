@@ -453,17 +453,26 @@ Saved copies
 The harness ``dvr_formal_undo`` drives the undo log alone. The watched
 (tag, group) is counted wherever a copy of its old word is held: a live or
 pending entry, a save reading its bank, or a save landing. A reference
-state follows the specification from the ports: saved from the save grant
-to the commit or kill of the tag, then restoring until the count falls to
-zero. The properties are:
+state follows the specification from the ports: saved from the save win
+(``save_win``) to the commit or kill of the tag, then restoring until the
+count falls to zero. A save that still reads its bank when its tag is killed
+is dropped by the log, because its queue head is dropped or trimmed in that
+cycle, so the reference state does not enter restoring then. A save on its
+way counts as live, since the kill turns it pending only as it lands,
+together with the live entries. The properties are:
 
 - ``a_save_single``: never more than one copy,
 - ``a_save_kept``: exactly one copy while saved,
 - ``a_save_restored``: while restoring, the copy leaves only in the cycle
   after a restore of its bank and row is taken,
-- ``a_save_placed``, ``a_save_live`` and ``a_save_pending``: every copy
-  sits at the bank and row of its grant, none is pending while saved, and
-  none is live while restoring.
+- ``a_save_placed``, ``a_save_live``, ``a_save_pending`` and
+  ``a_save_reading``: every copy sits at the bank and row of its win, none
+  is pending while saved, none is live while restoring, and a copy reads its
+  bank exactly in the cycle after the win.
+
+The cover points ``c_save_committed``, ``c_save_restored`` and
+``c_save_dropped`` show that a save can reach its commit, a restore, and a
+kill while it reads its bank.
 
 The free inputs keep to these rules, which the scoreboard and the write
 buffer carry in the design:
@@ -472,21 +481,24 @@ buffer carry in the design:
   the log holds nothing of and outside the rollback, and never in a kill
   cycle,
 - a kill names its tag and younger tags that have not committed, and comes
-  only while no rollback or drain runs,
+  only while ``rb_done`` and ``drain_busy`` are low (the log's ``rb_busy``
+  includes the kill itself),
 - a save request names an open tag within its reservation in each sub-log,
   a group lives in one bank, the watched group is saved once per instance of
   its tag, and a tag issued during a drain saves nothing before the drain
-  ends.
+  ends,
+- a save wins only in a bank whose save the log picked in the same cycle,
+  and otherwise the read arbiter's choice is free.
 
 Induction also needs the log's bookkeeping tied to these rules. The harness
 asserts that its open tags are the log's, that each open tag's reserved
-count is what its reservation less its granted saves leaves, counting a
-save on its way as reserved, that entries and reservations never pass a
+count is what its reservation less its won saves leaves, counting a save on
+its way as reserved, that entries and reservations never pass a
 sub-log, that the room offered is a lower bound wherever a reservation may
 be taken, that live entries belong to open tags and are never pending, that
 a pending entry's tag is not open unless it was issued during the drain,
 and that the watched group is saved exactly when this instance of its open
-tag was granted its save. Three of the input rules are also assertions of
+tag has won its save. Three of the input rules are also assertions of
 the undo log checker in simulation (``a_save_open``, ``a_kill_idle`` and
 ``a_land_reserved``).
 
@@ -511,18 +523,25 @@ properties read no internal signal of the scoreboard, and only
 Results
 ~~~~~~~
 
-All runs were made on the shared 8-core machine at a load average of 20 to
-36, so the wall times below are several times the solver time. The RTL
-column says which merges the branch held: the scoreboard split alone, or
-the split and the cross-lane request stage (the current RTL).
+All runs were made on the shared 8-core machine, at a load average of 20 to
+36 for the older runs and of 6 to 18 for those on the current RTL, so the
+wall times below are several times the solver time. The RTL column says
+which changes the branch held: the scoreboard split alone, the split and the
+cross-lane request stage, or both with the undo log's save pick ahead of the
+read arbiter and the kill and commit registered at the lane (the current
+RTL).
 
 ============================  ===========  =========================  =========
 run                           RTL          result                     wall time
 ============================  ===========  =========================  =========
 save, k-induction, depth 8    split        proved                     7:48
-save, k-induction, depth 5    current      proved                     7:52
-save_cover, depth 12          current      both covers reached, in    1:08 and
-                                           steps 4 and 8              9:52
+save, k-induction, depth 5    request      proved                     7:52
+                              stage
+save_cover, depth 12          request      both covers reached, in    1:08 and
+                              stage        steps 4 and 8              9:52
+save, k-induction, depth 5    current      proved                     7:11
+save_cover, depth 12          current      three covers reached, in   0:36
+                                           steps 4, 4 and 8
 order_raw, PDR, no loads, no  before the   undecided at frame 7       10:00
 cross-lane, no a_aux_slots    split                                   limit
 order_raw, PDR                split        undecided at frame 11      25:00
@@ -530,20 +549,30 @@ order_raw, PDR                split        undecided at frame 11      25:00
 order_bmc, BMC                split        no failure in the first    25:00
                                            7 cycles, the eighth       limit
                                            unfinished
+order_bmc, BMC                current      no failure in the first    3:40
+                                           7 cycles
 ============================  ===========  =========================  =========
 
-- ``make formal`` took 7 minutes 52 seconds with both tasks at once. An
-  earlier run of the same proof, with the ordering task running beside
-  it, stopped at the 15-minute limit it then had, so the limit is now 25
-  minutes.
+- On the current RTL ``make formal`` took 7 minutes 12 seconds with both
+  tasks at once, the base case taking 1:46 of the proof. An earlier run of
+  the proof on older RTL, with the ordering task running beside it, stopped
+  at the 15-minute limit it then had, so the limit is now 25 minutes.
+- With the kill rule of the harness still written on ``rb_busy``, which
+  now includes ``kill_valid``, no kill could occur, and ``save_cover``
+  reached only ``c_save_committed``. The rule now reads ``rb_done``.
+- With the reference state entering restoring at every kill, as it did
+  before saves were dropped in their read stage, a bounded check to depth 6
+  fails ``a_save_restored`` in step 5, so the proof checks that rule.
 - The ordering invariant is not proved. It holds for the first seven
   cycles from reset on the scoreboard with loads and cross-lane operands.
   PDR needs invariants that tie the shadow's
   open writers and the watched operand's pointer to the scoreboard's closed
   bits and read pointers, and those were not written.
-- On the current RTL, ``order_bmc`` spent 24 of its 25 minutes reading and
-  flattening the design while other jobs loaded the machine, and ended
-  undecided.
+- On the cross-lane request stage RTL, ``order_bmc`` spent 24 of its 25
+  minutes reading and flattening the design while other jobs loaded the
+  machine, and ended undecided. On the current RTL ``order_bmc`` passed in
+  3:40 beside the saved-copy proof, of which the front end took 2:31 and
+  the bounded check 1:09. ``order_raw`` and ``order_war`` were not run on it.
 - ``order_war`` was not run on its own. It shares the harness and the
   front end of ``order_raw``, which took most of each run's time.
 - The front end of a scoreboard task (reading, flattening and mapping)

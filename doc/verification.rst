@@ -284,29 +284,30 @@ Cross-lane tests
 ~~~~~~~~~~~~~~~~
 
 The cross-lane agent offers one request at a time and holds it until its
-ready. The model is asked at the ready, and the response must come exactly
-four cycles later. A window is compared byte for byte with the model, bytes
-past the register group included, which must read as zero. A refused request
-must be taken in its first cycle and answered with its code and zero data.
-A response in any other cycle fails the test.
+ready. The model is asked at the handshake, and the response must come
+exactly six cycles later. A window is compared byte for byte with the model,
+bytes past the register group included, which must read as zero. A refused
+request must be taken at once, while no read port has been refused for NR
+cycles, and answered with its code and zero data. A response in any other
+cycle fails the test.
 
 The register group of an operand at fractional EMUL ends EMUL x VLEN / 8
 bytes into its register, as the specification states. Its windows therefore
 read zeros past that byte, and an index past it is refused with ERR_RANGE.
 
-The timed tests check the ready of every window against the decode rule,
-counted from the first cycle of the offer. They run with no other traffic,
-and each stream starts only after the queued writes of the previous round
-have drained, because a save of an older tag can take a bank from a window.
+The timed tests check the ready of every window, counted from the first
+cycle of the offer. They run with no other traffic, and each stream starts
+only after the queued writes of the previous round have drained. A window
+offered while a read port has been refused for NR - 2 cycles or more is not
+timed, because the specification lets a read port close to its bound hold
+it.
 
 ==========================================  ============================
 window                                      ready in cycle
 ==========================================  ============================
-near: same tag and operand, its group is    1
-the held group or the one below, or the
-one above when it needs that group alone
-any other window (far)                      2
-far, both groups in one bank                3
+any window of a written operand             1
+a window right after a far window whose     2
+two groups lie in one bank
 refused request                             1
 ==========================================  ============================
 
@@ -376,9 +377,8 @@ the architecture give.
   register file is compared with the model after the older writers are
   committed or killed.
 
-The undo log checker, which asserts one entry per (tag, group), is bound
-only in the unit testbench of ``dvr_undo``, so the top-level runs check
-that rule through the issue ready alone.
+The undo log checker, which asserts one entry per (tag, group), is bound in
+every top-level run as well as in the unit testbench of ``dvr_undo``.
 
 Checkers
 --------

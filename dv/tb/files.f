@@ -9,6 +9,7 @@ dv/checkers/dvr_ram_chk.sv
 dv/checkers/dvr_rdarb_chk.sv
 dv/checkers/dvr_xlane_chk.sv
 dv/checkers/dvr_wrbuf_chk.sv
+dv/checkers/dvr_undo_chk.sv
 dv/checkers/dvr_chaining_chk.sv
 dv/checkers/dvr_wrport_chk.sv
 dv/checkers/dvr_formal_props.sv

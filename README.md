@@ -14,7 +14,7 @@ other's results group by group.
        +----v------v------v-----+                    |
        |       dvr_chain        |<-------------------+
        | 8 slots, RAW/WAR/WAW,  |   tag, operand, group
-       | age, byte enables      |
+       | write port stages      |
        +----+--------------^----+
             | eligible,    | grants, accepts (lane 0)
             | bank, row    |
@@ -34,44 +34,54 @@ registers, so there is no register header.
 
 ## Features
 
-Built and tested:
+Release 1.0 contains every feature below, built and tested:
 
 - 32 registers, VLEN 128 to 8,192, 1 to 16 lanes, 2 to 16 banks per lane,
-  ELEN 32 or 64, 3 to 8 read ports and 1 to 4 write ports, checked at
-  elaboration.
+  ELEN 32 or 64, 3 to 8 read ports and 1 to 4 write ports, undo depth 8 to
+  256, checked at elaboration.
 - A bank map with a per-register skew, so group J of v0, v8, v16 and v24 sit
   in four banks and register strides of 1, 2, 4 and 8 never fall in one bank.
 - Issue checks for every RVV 1.0 vtype and EMUL rule, eight tags in flight,
   element-0 operands for reductions and scalar moves, and mask (EEW 1)
   operands.
 - Chaining at element-group granularity: RAW, WAR and WAW against older
-  instructions, with a dependent read eligible in the cycle after its
-  producer's closing write is accepted.
+  instructions, with a dependent read eligible in the cycle of its producer's
+  acceptance pulse.
 - Per-bank read arbitration with age priority and a 2 x NR wait bound, a
   three-stage read path with a byte merge of queued writes, and data three
-  cycles after grant.
+  cycles after grant. The read grant holds only an operand select of flops,
+  the bank, the RAW flag and the per-bank priority. A read with a wrong group
+  is granted as a read of its operand's next group and refused afterwards.
+- A port stage at every write port (`dvr_wrport`): two pool entries and one
+  kept for the oldest instruction with open destination groups, ready from
+  flops, one write per cycle per port, every check from flops, and
+  acceptance when the write enters its bank queue, shown by a pulse with its
+  tag and group. Write errors are reported from the stage.
 - Per-bank write queues, byte enables under mask, tail and vstart (agnostic
   treated as undisturbed), and a load transfer buffer of eight groups whose
-  returns leave as their hazards clear, one per bank per cycle, with a
-  per-tag ready vector that keeps one entry for each older open instruction.
+  returns leave as their hazards clear, one per bank per cycle. The oldest
+  open instruction keeps two entries, so the oldest load returns one group
+  per cycle however full the buffer is.
 - RAW readiness of every read operand computed a cycle ahead into flops.
 - In-order commit, retire when committed and complete, and every protocol
   error reported with its code.
-
 - Speculation: an undo log per lane (`dvr_undo`) with sub-logs on free
   bitmaps, reservations at issue with the issue held while a sub-log lacks
   room and ERR_UNDO for a destination that can never fit, a save of the old
-  word on the first speculative write of each group, commit release, kill
-  and fault rollback marked in one step, rollback done a fixed three cycles
-  after the kill handshake, and a youngest-first restore drain ahead of the
-  queued writes. Issue resumes at rollback done, and instructions issued
-  during the drain hold their reads and writes until it ends.
-
+  word on the first speculative write of each group in its write's bank
+  cycle (a run of first writes to one bank goes at one per cycle), commit
+  release, kill and fault rollback marked in one step, rollback done three
+  cycles after the kill handshake, and a youngest-first restore drain ahead
+  of the queued writes that skips a bank whose save was picked. Kill and
+  commit are registered in the lanes, and a write or save of a killed tag
+  inside that window is dropped or lands restore-pending. Issue resumes at
+  rollback done, and instructions issued during the drain hold their reads
+  and writes until it ends.
 - The cross-lane port (`dvr_xlane`): a DLEN-bit window of an operand's
-  register group from any element, bytes past the group as zero, the upper
-  group of the last window held so that near windows (slides) run at one per
-  cycle, a decode cycle for other windows, consecutive grants for two new
-  groups in one bank, the byte funnel in its own stage, RAW on every group
+  register group from any element, bytes past the group as zero, any window
+  at one per cycle through a request stage with ready from flops, responses
+  six cycles after the handshake, two grants for a window whose two new
+  groups share a bank, the byte funnel in its own stage, RAW on every group
   read and the operand held against younger writers until the request with
   last or a kill.
 
@@ -101,182 +111,170 @@ it. The targets are:
 | `make lint` | Verilator `-Wall` and slang on the two builds and four edge points |
 | `make test` | the model self-test, every unit test and every top-level test in `dv/tb/tests.txt`, and the ISA simulator comparison; `make test SIM=verilator` runs the same tests in Verilator |
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
+| `make formal` | the SymbiYosys proof of the saved-entry invariant on the undo log and its cover run |
 | `make mutants` | the committed mutant table, each mutant against its test |
+| `make coverage` | line, branch and functional coverage in Verilator over the runs of `dv/coverage/runs.txt`, against 90% and every bin |
 | `make model` | the Murphi models of the rollback rules and the transfer buffer (outside CI) |
-| `make coverage` | line and branch coverage in Verilator over every unit and top-level run, against 90% (outside CI) |
+| `make formal-order` | the ordering proofs on the scoreboard (outside CI, see known issues) |
 | `make synth` | synthesis of the large build at the ASAP7 slow corner with `syn/dvr_top.sdc` (outside CI) |
-| `make formal` | the SymbiYosys proofs at one lane, two banks and four registers (outside CI for now) |
+| `make pnr` | synthesis and layout of the scoreboard, one lane and the cross-lane port at the smallest legal sizes, signed off at both corners (outside CI) |
+| `make eq` | equivalence of each routed unit with its RTL, after `make pnr` (outside CI) |
+| `make gate` | the small build's netlist in the simulator: a top-level test, and control outputs known after a reset from X (outside CI) |
 
-Tests and mutants run in the team's simulator, which compiles each test in
-a few seconds, so `make ci` took about five minutes on eight cores.
-Verilator stays for lint and, later, line and branch coverage. The
-tool-specific commands and versions are in `tools/README.rst`.
+`make ci` runs lint, test, elab, formal, mutants and coverage in that order.
+Tests and mutants run in the team's simulator, and coverage in Verilator.
+The tool-specific commands and versions are in `tools/README.rst`.
 
 ## Measured results
 
-All figures come from `make test` at seed 1 (the first seed of each run in
-`dv/tb/tests.txt`), on the run named in the last column.
+The simulation figures come from `make test` at seed 1 (the first seed of
+each run in `dv/tb/tests.txt`), on the run named in the last column.
 
 | figure | target | large | small | run |
 | --- | --- | --- | --- | --- |
-| bank-conflict stalls of read requests, random mix | at most 15% | 7.8% | 10.8% | `tb/random/<build>/1` |
-| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32, 20,000 cycles after warm-up | at least 90% (large) | 85.6% (missed) | 60.0% | `tb/chain_stream/<build>/1` |
-| eligible read granted within 2 x NR cycles | always | asserted | asserted | every top-level run (bound checkers) |
+| bank-conflict stalls of read requests, random mix | at most 15% | 8.5% | 10.5% | `tb/random/<build>/1` |
+| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32, 20,000 cycles after warm-up | at least 90% (large) | 84.8% (missed) | 59.9% | `tb/chain_stream/<build>/1` |
+| eligible read granted within 2 x NR cycles | always | asserted | asserted | every top-level run (bound checkers); `tb/xlane_bound/elen32/1` against a full-rate gather |
 | dependent read granted within one cycle of its producer's write being accepted, unless an older request holds the bank | always | asserted | asserted | every top-level run (`dvr_chaining_chk`) |
-| dependent reads granted in their first eligible cycle, random mix | | 80% | 74% | `tb/random/<build>/1` |
+| dependent reads granted in their first eligible cycle, random mix | | 78% | 77% | `tb/random/<build>/1` |
 | rollback done within live entries / BANKS + 6 cycles of the kill | always | 3 cycles | 3 cycles | every top-level run with a kill (`PERF rollback` lines) |
-| restore drain, longest of a run | no target | 6 cycles | 7 cycles | `tb/crowded_rollback/<build>/1` |
-| issue ready again after a kill with eight restores in one sub-log | no target | 4 cycles | 4 cycles | `tb/crowded_rollback/<build>/1` |
+| restore drain, longest of a run | no target | 8 cycles | 8 cycles | `tb/crowded_rollback/<build>/1` |
+| issue ready again after a kill with eight restores in one sub-log | no target | 4 cycles | 6 cycles | `tb/crowded_rollback/<build>/1` |
+| cross-lane gather at random indices of a written operand | one window per cycle | 544 windows in 544 cycles | 1,418 in 1,418 | `tb/xlane_gather_rate/<build>/1` |
+| first speculative writes to one bank, with their closing writes | one per cycle | 32 in 32 cycles a round | 16 in 16 cycles a round | `tb/save_rate/<build>/1` |
+| writes of one write port, no hazards | one per cycle | asserted | asserted | `tb/wrport_stream/<build>/1` |
 
 The conflict rate is the sum of the conflict pulses over the sum of grant and
-conflict pulses. At the edge points the random mix gives 18.9% (one lane,
-two banks), 19.0% (16 lanes, four banks, eight read ports) and 5.8% (ELEN 32,
+conflict pulses. At the edge points the random mix gives 18.2% (one lane,
+two banks), 19.7% (16 lanes, four banks, eight read ports) and 5.1% (ELEN 32,
 three read ports). Register strides of 1, 2 and 4 read on all eight ports of
 the large build give no conflict, and a stride of 8 gives 15.8%
-(`tb/stride_conflict/large/1`).
+(`tb/stride_conflict/large/1`). At one lane the gather takes 1,319 windows in
+1,398 cycles, because 80 windows need two groups of one bank
+(`tb/xlane_gather_rate/lane1/1`).
 
-At the large build the chained stream loses its ungranted FMA requesting
-cycles to RAW on the loaded operands (3,296 cycles), RAW on the accumulator
-(1,971) and bank conflicts (3,033), and the load port refuses a return in 585
-cycles (`tb/chain_stream/large/1`, which prints the breakdown). Before the
-transfer buffer let returns leave past blocked ones, the figure was 59.9%,
-and the returns of the next load found no free entry behind a younger load's
-returns held by WAR.
+### The chained stream
+
+At the large build the FMA read ports are granted in 48,818 of the 57,540
+cycles they request (84.8%, `tb/chain_stream/large/1`, which prints the
+breakdown). The ports for the loaded operand and the accumulator always have
+a read queued, so the figure follows the stream's throughput, and that is
+bound by the load port, which carried 16,256 returns in 20,000 cycles at one
+return per cycle. We traced every ungranted cycle:
+
+- RAW on the loaded operand (3,582 cycles). In 3,251 of them the return the
+  FMA needs is already due at the load unit and its tag may enter the
+  transfer buffer, but the unit offers another ready tag's return, because
+  it picks among them at random. The FMA reads the oldest load's groups in
+  order. This is the stream's, not the block's.
+- RAW on the accumulator (2,275). 796 cycles wait for the previous FMA to
+  read its operands (669 of them behind its loaded operand), 336 are the FMA
+  latency of four, 515 are the cycle between a write's handshake and its
+  acceptance, and 628 are a result waiting in the FMA unit for its write
+  port, which we have not traced to a cause.
+- Bank conflicts (2,865). 1,336 are lost to the store's older reads of the
+  same register, which become eligible on the same acceptance pulse, and
+  1,529 between FMA ports at the age order and the bank map. None is lost
+  to a save.
+
+The load port refused 760 offers, each of a tag whose free entries were kept
+for older open instructions that never use the load port. A change that
+keeps entries only for instructions that have returned a group gained 1.2
+and 1.6 points at two seeds and was reviewed and not taken
+(`doc/design_review.rst`, keep-rule trial). Before this release the figure
+was 85.6%. The port stages move a write's acceptance one cycle past its
+handshake, which the accumulator's RAW now waits for.
 
 ### Synthesis and timing
 
 `make synth SYNTH_KEEP=` synthesizes the large build flat at the ASAP7 slow
-corner against `syn/dvr_top.sdc` (2,604 ps, 384 MHz, 40% of the period for
-inputs and for outputs); plain `make synth` keeps the units as hierarchy so
-that each path can be traced to its units, but leaves the nets from the
-scoreboard into the lanes unbuffered, which adds about 1.1 ns, so the flat
-figure is the one we quote. The design misses the clock.
+corner against `syn/dvr_top.sdc`: a 2,604 ps clock (384 MHz) with 50 ps of
+uncertainty, inputs arriving within 25% of the period and outputs valid 35%
+of the period before the next edge, the port budgets of the interface
+specification. The design misses the clock.
 
-| figure (`make synth SYNTH_KEEP=`) | large build |
-| --- | --- |
-| worst slack | -980 ps |
-| total negative slack | -18,615 ns |
-| failing endpoints | 32,674 |
-| cells | 1,397,744 |
-| registers | 271,800 |
-| area | 192,591 um2 |
-| layout estimate of the miss | 926 ps |
+SYNTH_TABLE
 
-The worst path of each kind:
+Two changes for timing went in with this release, and each was measured:
+the write port stages with the read group checks off the grant (the write
+path into the queues went from -980 ps to -127 ps on their own branch), and
+the registered kill and commit fan-out with the head tag and the rollback
+window in flops (the head into the write buffer went from -181 ps to
++63 ps). The misses left are listed below.
 
-| path | slack |
-| --- | --- |
-| write request into a bank queue (`s_wr_tag` to `wq_data_reg`) | -980 ps |
-| write request to `s_wr_ready` | -859 ps |
-| read request to `s_rd_ready` | -681 ps |
-| load return to `s_ld_ready` | -415 ps |
-| load return into the transfer buffer | -414 ps |
-| read request into the undo log's read stage | -294 ps |
-| kill and commit flops into the write queues | -265 ps |
-| undo log rollback count into the write queues | -222 ps |
-| scoreboard head into the write buffer | -181 ps |
-| scoreboard into the transfer buffer | +11 ps |
-| restores into the banks | +12 ps |
-| banks to the read arbiter | +1,923 ps |
-
-Both request-to-ready paths must fit in 470 ps (the period less both 40%
-budgets and the clock uncertainty). Two changes were made to the RTL for
-timing. Moving the RAW check of reads into flops took about 100 ps off the
-read path, which still holds the operand select, the error compares and the
-whole bank arbitration. Moving write acceptance behind a two-entry skid
-register at each write port, as the architecture allows, cleared the write
-paths in a trial (worst slack -645 ps), but it is not merged: a fault then
-dropped the faulting tag's writes still held in a skid register, and
-write errors and acceptance were no longer visible at the ports. The misses
-are listed below.
+LAYOUT_SECTION
 
 ## Verification
 
 Units with their own testbench are dvr_map, dvr_body, dvr_ram, dvr_rdarb,
-dvr_wrbuf, dvr_ready, dvr_undo, dvr_xlane and dvr_chain (with dvr_spec). The top-level testbench (`dv/tb/`) was written from
+dvr_wrbuf, dvr_ready, dvr_undo, dvr_xlane, dvr_wrport and dvr_chain (with
+dvr_slots and dvr_spec). The top-level testbench (`dv/tb/`) was written from
 the specification without reading the RTL. It drives behavioural ALU, FMA,
 mask, widening, reduction, load and store units with random latency and
 backpressure, and a scalar-core model that issues and commits. A C reference
-model (`dv/model/`) over DPI holds the architectural registers and checks every
-read response against program order. Bound checkers in `dv/checkers/` assert
-handshakes, arbitration priority and bounds, queue and buffer invariants, and
-that all lanes agree.
+model (`dv/model/`) over DPI holds the architectural registers and checks
+every read response against program order. Bound checkers in `dv/checkers/`
+assert handshakes, arbitration priority and bounds, queue, stage and buffer
+invariants, and that all lanes agree.
 
 Spike is not served by the package registries here, so the model's merge,
 vstart and fault-only-first rules are compared with the nearest served ISA
 simulator, QEMU's user-mode emulator with the V extension, on small RVV
 programs in `dv/tests/cases/isa/` (`dv/isa/run.sh`, part of `make test`).
 
-`make formal` runs SymbiYosys at one lane, two banks and four registers on
-read order with one response each, the 2 x NR progress bound (both as full
-proofs), and on hazard ordering, write queue order, transfer buffer order
-and ownership (bounded to depth 10). Before kills and the cross-lane port
-were connected, the first two were proved and the other four held to depth
-10. On the current design every task runs into its time limit (see known
-issues). The same properties run as concurrent assertions in every
-top-level simulation (`dv/checkers/dvr_formal_props.sv`).
+`make formal` proves the third invariant of the requirements (each
+speculatively overwritten group holds exactly one saved entry until it is
+committed or restored) by k-induction on the undo log at one lane, two
+banks and four registers, with the rest of the block as free inputs under
+the specification's rules. The second invariant (no read sees a group before
+its producer's write or after a younger writer's write) is checked on the
+scoreboard by `make formal-order`, which holds for the first seven cycles
+from reset and is not proved (see known issues). The same properties run as
+concurrent assertions in every top-level simulation
+(`dv/checkers/dvr_formal_props.sv`).
+
+COVERAGE_PARA
 
 The design review findings and the tests that cover them are in
 `doc/design_review.rst`.
 
 ## Known issues
 
-Each line is a missing feature, a missed target or a test listed in
-`dv/known_issues.txt`.
+Each line is a missed target, a check that is not met, or a test listed in
+`dv/known_issues.txt`. None is a known data corruption or hang.
 
-- `tb/random_spec/wide/1` fails on the testbench's issue-ready check, which
-  reports `s_iss_ready` low after room has shown for two cycles. A similar
-  case at the small build was a fault of the check, which did not know that
-  the slot of the offered tag still held a read of its killed older
-  instance. This one is not traced. The run passed with the check's earlier
-  form, which missed releases.
+- The chained-stream target is missed: the FMA read ports are granted in
+  84.8% of the cycles they request at the large build, against at least 90%
+  (`tb/chain_stream/large/1`, listed), for the causes given above.
+- The large build misses 384 MHz at the slow corner by SYNTH_MISS
+  (`make synth SYNTH_KEEP=`). The failing paths are listed under Synthesis
+  and timing.
+- The ordering invariant is not proved. `make formal-order` holds it for the
+  first seven cycles from reset (bounded), and its two unbounded tasks ran
+  into their 25-minute limits undecided. It runs outside CI. The whole-top
+  tasks of `make formal-top` were not rerun on this release.
 - `tb/fault_lmul8/lane1/1` cannot run its scenario, because at one lane and
   two banks the LMUL 8 bound is the whole sub-log, so no vl lets the LMUL 8
-  FMA issue behind the uncommitted load and compare.
+  FMA issue behind the uncommitted load and compare. It runs at the small
+  and large builds.
 - `tb/log_full` cannot produce ERR_UNDO at the small and ELEN 32 builds,
   because no destination there needs more entries than a sub-log holds. It
   runs at the narrow build (one lane, 16 banks, eight undo words).
-- A queue head that needs a save takes two cycles in its bank, so a run of
-  first writes to one bank goes at half rate. The save itself has no wait
-  bound, since it is never urgent.
-- Windows of the cross-lane port that are not near the previous one take a
-  decode cycle, so gathers run at half rate. A cross-lane operand at a
-  fractional EMUL holds younger writers of its whole register, not only of
-  its group.
 - The random mix stalls more than 15% of read requests on bank conflicts at
-  two edge points: 18.9% at one lane with two banks and 19.0% at 16 lanes
+  two edge points: 18.2% at one lane with two banks and 19.7% at 16 lanes
   with four banks and eight read ports (`tb/random/lane1/1`,
-  `tb/random/wide/1`). The shipped builds stay under it (7.8% large, 10.8%
-  small). Two banks or four banks for eight ports leave few banks per port.
-- The chained-stream target is missed after two changes to the transfer
-  buffer: the FMA read ports are granted in 85.6% of the cycles they request
-  at the large build, against at least 90% (86.1% before saves took bank
-  read slots). `tb/chain_stream/large/1` fails
-  for this reason and is listed.
-- Place and route is not part of the flow yet.
-- The large build misses 384 MHz by about 0.98 ns at the slow corner
-  (`make synth SYNTH_KEEP=`, see above), after two changes for timing. The
-  write acceptance path into the queues and to `s_wr_ready`, the read
-  request to `s_rd_ready`, the load ready and several undo-log paths fail.
-  The write skid register that clears the write paths is not merged yet.
+  `tb/random/wide/1`). The shipped builds stay under it. Two banks, or four
+  banks for eight ports, leave few banks per port.
+- The restore drain can take longer than live entries / BANKS + 6 cycles
+  when the restores crowd one sub-log (16 cycles against 15 in
+  `tb/save_rate/large/1`). Rollback done, which the requirement bounds, comes
+  after three cycles, and reads and saves of a pending row wait.
+- A cross-lane operand at a fractional EMUL holds younger writers of its
+  whole register, not only of its group.
+- The write port stage does not see its bank queue's room, so a write whose
+  queue is full is offered and holds its port's offer until the queue
+  drains.
 - The Murphi pipeline model was cut into two parts to stay inside five
   minutes, and what each leaves out is in `doc/verification.rst`.
-- The formal proofs (`make formal`) no longer finish. With kills and the
-  cross-lane port connected, every task ran into its time limit (25 minutes
-  for the two unbounded proofs, 40 minutes for the four bounded ones, which
-  reached depth 6 of 10). They are not in CI. The same properties run as
-  concurrent assertions in every top-level simulation, where the queue and
-  buffer watches stop at the first rollback of a run.
-- Coverage and the formal proofs are not yet part of CI, although every
-  unit now runs at the top level.
 - The ISA simulator comparison runs at VLEN 256 and 128 only.
-- `make coverage` has not yet finished a full run. Over the 29 runs it had
-  covered (every top-level run at the large and wide builds and one unit
-  run), lines were 98.7% and branches 97.7%, with one exclusion
-  (`doc/verification.rst`). Verilator counts statement blocks and branches
-  of procedural code only, so continuous assignments carry no point.
-- The team's simulator reads the signals inside a function body unsampled
-  when an assertion calls the function, where Verilator samples them. One
-  write buffer property failed on this and now reads a wire. Other checker
-  functions called from properties (in the undo log checker and the formal
-  properties) have not been reviewed for it.
+LAYOUT_KNOWN

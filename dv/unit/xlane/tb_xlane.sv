@@ -739,6 +739,11 @@ module tb #(
   endfunction
 
   // RESET OF THE MODEL
+  function automatic bit after_reset(int now);
+    return now >= 3 && now < 3 + 2 * NR ||
+        now >= RESET_AT + RESET_LEN && now < RESET_AT + RESET_LEN + 2 * NR;
+  endfunction
+
   function automatic void reset_model();
     for (int w = 0; w < NWORD; w++) begin
       if (pending[w]) bank_word[w] = ref_word[w];
@@ -1009,11 +1014,18 @@ module tb #(
 
       // wait counters and port traffic
       for (int p = 0; p < NREQ; p++) begin
-        if (!valid_was[p] || granted[p]) req_wait[p] = 0;
+        if (!valid_was[p] || granted[p] || !sampled_rst) req_wait[p] = 0;
         else req_wait[p]++;
       end
       for (int p = 0; p < NR; p++) begin
         if (granted[p]) port_valid[p] = 1'b0;
+        // Every port asks for bank 0 for a while after a reset, so the unit's
+        // copy of the read waits is checked from its reset value on.
+        if (after_reset(cycle)) begin
+          port_valid[p] = 1'b1;
+          port_bank[p]  = 0;
+          port_age[p]   = p;
+        end
         if (!port_valid[p] && !quiet_phase && $urandom_range(99) < port_density) begin
           port_valid[p] = 1'b1;
           port_bank[p]  = $urandom_range(BANKS - 1);
@@ -1120,6 +1132,7 @@ module tb #(
         found = 1'b0;
         cur_after_last = 1'b0;
         want_error = $urandom_range(99) < (quiet_phase ? 3 : 10);
+        if (after_reset(cycle)) want_error = 1'b1;
         if (last_taken && slot_busy[last_tag] && $urandom_range(99) < 25) begin
           found = 1'b1;
           cur_after_last = 1'b1;

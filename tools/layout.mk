@@ -143,7 +143,7 @@ eq-unit:
 # GATE-LEVEL RUNS
 # The small build's netlist runs in Poppy from X with the platform's cell models and without
 # their specify blocks. The top-level test takes the testbench's file list without the bound
-# checkers, which reach into units that the flat netlist no longer has. The testbench sets the
+# checkers and cover module, which reach into units that the flat netlist no longer has. The testbench sets the
 # parameters of dvr_top, so a copy of the netlist declares them, unused: its sizes are those of
 # GATE_LIST, from which the testbench takes its own.
 GATE_DIR = $(BUILD)/gate
@@ -186,7 +186,7 @@ gate-reset:
 
 gate-test:
 	@test -f $(GATE_DIR)/synth/dvr_top.v || { echo "FAIL gate-test: no netlist (make gate-synth)"; exit 1; }
-	@mkdir -p $(GATE_DIR)/test; grep -v '^dv/checkers/' dv/tb/files.f > $(GATE_DIR)/test/files.f; \
+	@mkdir -p $(GATE_DIR)/test; grep -v -e '^dv/checkers/' -e '^dv/tb/dvr_cov.sv' dv/tb/files.f > $(GATE_DIR)/test/files.f; \
 	grep -E '^ *parameter integer [A-Z_]+ = ' rtl/dvr_top.v | sed 's/,*$$/;/' > $(GATE_DIR)/test/params.v; \
 	awk -v params=$(GATE_DIR)/test/params.v '{ print } /^module dvr_top\(/ { header = 1 } \
 	  header && /\);/ { while ((getline line < params) > 0) print line; header = 0 }' \

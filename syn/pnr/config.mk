@@ -16,11 +16,6 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 
-# TIMING REPAIR
-# Hold is repaired to 20 ps past zero, because the lane's fast-corner hold
-# closed at -0.9 ps with no margin.
-export HOLD_SLACK_MARGIN = 20
-
 # HOOKS
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

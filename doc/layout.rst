@@ -19,33 +19,31 @@ lay out units, and we take them at that size too.
 =============================  ===============================  ===========
 design                         parameters                       cells
 =============================  ===============================  ===========
-``dvr_top``, large build       as shipped                       1,397,744
-``dvr_top``                    smallest set                     77,124
-``dvr_chain``                  smallest set                     42,810
-``dvr_lane``                   smallest set                     32,666
-``dvr_xlane``                  smallest set                     2,244
+``dvr_top``, large build       as shipped                       1,507,405
+``dvr_top``, units kept        smallest set                     96,494
+``dvr_chain``                  smallest set                     60,805
+``dvr_lane``                   smallest set                     31,854
+``dvr_xlane``                  smallest set                     2,181
 =============================  ===============================  ===========
 
 The smallest set is VLEN 128, one lane, two banks, ELEN 64, three read ports,
 one write port and eight undo words (``syn/pnr/dvr_pnr.f``). The counts are
-those of flat synthesis at the slow corner before layout. The large build's
-figure is from ``make synth SYNTH_KEEP=``, and the others from ``make pnr``,
-except the whole top at the smallest set, which was synthesized once by hand
-with the same settings.
+those of synthesis at the slow corner before layout. The large build's figure
+is from ``make synth SYNTH_KEEP=`` (flat), the whole top at the smallest set
+from the units' share check of ``make pnr`` (units kept), and the units from
+``make pnr``.
 
-The whole top at the smallest set has 77,124 cells, nearly twice the limit. A
-lane keeps 4,096 bits of register storage in flops even at VLEN 128, and the
-scoreboard's eight slots and their hazard checks do not shrink with the
-parameters. With the three units kept, the top's own logic is 51 of 76,291
-cells, so the units cover the design. ``make pnr`` checks this first and
-fails if more than 5% of the top's cells lie outside the units. The lane is
-laid out once, because every lane is the same.
+A lane keeps 4,096 bits of register storage in flops even at VLEN 128, and
+the scoreboard's eight slots, their hazard checks and the write port stage
+do not shrink with the parameters. With the three units kept, the top's own
+logic is 369 of 96,494 cells, so the units cover the design. ``make pnr``
+checks this first and fails if more than 5% of the top's cells lie outside
+the units. The lane is laid out once, because every lane is the same.
 
-The scoreboard is 7% past the limit. No legal parameter makes it smaller,
-because three read ports and one write port are already the minimum and the
-slot count is fixed. ELEN 32 gave 42,797 cells, so we keep ELEN 64 as in both
-shipped builds. We lay it out whole, because its sub-units would time most
-of its paths in pieces.
+The scoreboard is half again past the limit. No legal parameter makes it
+smaller, because three read ports and one write port are already the
+minimum and the slot count is fixed. We lay it out whole, because its
+sub-units would time most of its paths in pieces.
 
 Constraints
 -----------
@@ -92,26 +90,36 @@ Results
 -------
 
 All figures are from one ``make pnr`` run on the RTL committed with these
-notes. Slacks are in picoseconds, after extraction of the routed layout.
+notes, with the config as committed. Slacks are in picoseconds, after
+extraction of the routed layout.
 
 ==================================  ===========  ===========  ===========
 figure                              dvr_chain    dvr_lane     dvr_xlane
 ==================================  ===========  ===========  ===========
-cells after synthesis               42,810       32,666       2,244
-cells after layout                  51,744       43,706       3,221
-signal nets, all routed             54,567       44,066       3,403
+cells after synthesis               60,805       31,854       2,181
+cells after layout                  73,922       44,606       3,416
+signal nets, all routed             79,414       44,975       3,602
 design rule violations              0            0            0
-WC setup slack                      49.5         170.4        303.0
-WC hold slack                       70.7         63.8         39.0
-BC setup slack                      525.7        588.9        662.2
-BC hold slack                       6.9          2.6          2.3
-synthesis time                      27 s         13 s         2 s
-layout time                         369 s        198 s        85 s
+WC setup slack                      70.7         22.6         326.2
+WC hold slack                       50.0         54.0         34.9
+BC setup slack                      547.2        521.7        664.4
+BC hold slack                       7.3          -0.9         2.0
+synthesis time                      30 s         36 s         1 s
+layout time                         453 s        271 s        75 s
 ==================================  ===========  ===========  ===========
 
-Times are wall-clock times on four cores of a shared machine. The whole
-``make pnr``, with the check of the units' share, took 743 s. An earlier run on
-three cores gave the same figures.
+Times are wall-clock times on three cores of a loaded machine. The whole
+``make pnr``, with the check of the units' share (369 of 96,494 cells outside
+the units), took about 20 minutes.
+
+The lane misses its fast-corner hold by 0.9 ps, so ``make pnr`` fails. As a
+second attempt we set ``HOLD_SLACK_MARGIN`` to 20 ps. The lane then closed
+with 4.6 ps of fast-corner hold slack and the same other figures, but the
+cross-lane port's fast-corner hold fell to -19.7 ps, so the config keeps no
+margin and the miss is listed in the README.
+
+The scoreboard has grown to 60,805 cells with the write port stages, half
+again past the limit. It is still laid out whole, for the reason given above.
 
 Equivalence
 -----------
@@ -131,12 +139,10 @@ the eighth entry, but the reference cannot tell.
 =========  ========  ===========
 unit       result    time
 =========  ========  ===========
-dvr_chain  equal     100 s
-dvr_lane   equal     75 s
-dvr_xlane  equal     5 s
+dvr_chain  equal     109 s
+dvr_lane   equal     15 s
+dvr_xlane  equal     2 s
 =========  ========  ===========
-
-The times are on four threads, and the whole ``make eq`` took 180 s.
 
 Gate-level runs
 ---------------
@@ -158,16 +164,11 @@ timing checks.
 ===============================  ===================  ===========
 run                              result               time
 ===============================  ===================  ===========
-synthesis of the small build     149,331 cells        320 s
-``random`` at seed 1             passes               93 s
-reset from X                     fails                2 s
+synthesis of the small build     170,421 cells        134 s
+``random`` at seed 1             passes               27 s
+reset from X                     passes               2 s
 ===============================  ===================  ===========
 
-The times are on one thread. In a later ``make gate`` on two threads, with the
-machine loaded about five times over, synthesis took 1,256 s.
-
-The reset run fails: ``m_rb_tag``, ``m_rb_fault`` and ``m_rb_vstart`` stay
-unknown after reset, because their registers in ``dvr_spec`` load only on a
-kill and have no reset. ``m_rb_valid`` is low, so a user that qualifies them
-sees no fault, but the outputs must be known. With the three registers reset
-in a trial copy of the RTL, the run passed at the smallest set.
+The times are on two threads. The rollback outputs ``m_rb_tag``,
+``m_rb_fault`` and ``m_rb_vstart`` are reset, so every control output is
+known after reset.

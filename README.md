@@ -193,7 +193,37 @@ uncertainty, inputs arriving within 25% of the period and outputs valid 35%
 of the period before the next edge, the port budgets of the interface
 specification. The design misses the clock.
 
-SYNTH_TABLE
+| figure (`make synth SYNTH_KEEP=`) | large build | small build (`SYNTH_LIST=rtl/build_small.f`) |
+| --- | --- | --- |
+| worst slack | -378.5 ps | -146.9 ps |
+| total negative slack | -851.1 ns | -11.8 ns |
+| failing endpoints | 13,746 | 238 |
+| cells | 1,507,405 | 170,421 |
+| registers | 279,903 | 24,922 |
+| area | 210,999.6 um2 | 23,179.4 um2 |
+| layout estimate | clock missed by 296 ps | clock met with 37 ps to spare |
+
+The worst path of each kind at the large build:
+
+| path | slack |
+| --- | --- |
+| transfer buffer into the cross-lane written flag (`tb_tag_reg` to `op_written_reg`) | -378.5 ps |
+| transfer buffer into a bank write queue (`tb_tag_reg` to `wq_save_reg`) | -322.7 ps |
+| issue request into the cross-lane written flag (`s_iss_vsew` to `op_written_reg`) | -216.7 ps |
+| kill and commit flops into the write queues | -189.6 ps |
+| cross-lane request to `s_xl_ready` | -43.6 ps |
+| read request to `s_rd_ready` | -16.6 ps |
+| queue pointer to a performance event (`m_perf_rd_grant`) | -16.5 ps |
+| scoreboard head into the write buffer | +63.3 ps |
+| scoreboard into the transfer buffer | +71.1 ps |
+| load return to `s_ld_ready` | +132.6 ps |
+| load return into the transfer buffer | +177.8 ps |
+| undo log out to the ports | +211.6 ps |
+| into the undo log's read stage | +254.7 ps |
+| write request into a port stage | +407.7 ps |
+| restores into the banks | +415.0 ps |
+| write request to `s_wr_ready` | +725.8 ps |
+| banks to the read arbiter | +1,929.4 ps |
 
 Two changes for timing went in with this release, and each was measured:
 the write port stages with the read group checks off the grant (the write
@@ -202,7 +232,33 @@ the registered kill and commit fan-out with the head tag and the rollback
 window in flops (the head into the write buffer went from -181 ps to
 +63 ps). The misses left are listed below.
 
-LAYOUT_SECTION
+### Layout
+
+The block is far past the 40,000 cells at which layout goes unit by unit, even
+at its smallest legal size (96,494 cells at VLEN 128, one lane, two banks,
+three read ports, one write port and eight undo words). `make pnr` therefore
+synthesizes and lays out the scoreboard, one lane and the cross-lane port at
+that size, from one config and SDC (`syn/pnr/`), under the stock
+OpenROAD-flow-scripts flow at the slow (WC) and fast (BC) corners at 384 MHz,
+with the port budgets of the specification as maximum and minimum delays on
+every port. The units hold all but 0.4% of the top's cells. The reasons and
+settings are in `doc/layout.rst`.
+
+| figure (`make pnr`) | dvr_chain | dvr_lane | dvr_xlane |
+| --- | --- | --- | --- |
+| cells, synthesized / laid out | 60,805 / 73,922 | 31,854 / 44,606 | 2,181 / 3,416 |
+| signal nets, unrouted | 79,414, 0 | 44,975, 0 | 3,602, 0 |
+| router DRC violations | 0 | 0 | 0 |
+| WC setup / hold slack | +70.7 / +50.0 ps | +22.6 / +54.0 ps | +326.2 / +34.9 ps |
+| BC setup / hold slack | +547.2 / +7.3 ps | +521.7 / -0.9 ps | +664.4 / +2.0 ps |
+| sign-off | met | missed (BC hold) | met |
+
+`make eq` proves each routed unit equal to its RTL (all three exit 0; the
+scoreboard takes an unknown of its RTL as don't care). `make gate`
+synthesizes the small build (170,421 cells), runs `random` at seed 1 on its
+netlist with the testbench's file list less the bound checkers and cover
+module (passes, with the same checks as the RTL run), and asserts that every
+control output is known after a reset from X (passes).
 
 ## Verification
 
@@ -233,7 +289,15 @@ from reset and is not proved (see known issues). The same properties run as
 concurrent assertions in every top-level simulation
 (`dv/checkers/dvr_formal_props.sv`).
 
-COVERAGE_PARA
+`make coverage` runs 101 of the top-level runs, at all six builds, in
+Verilator (`dv/coverage/runs.txt` names the runs left out and why) and
+merges their data. Over the whole RTL it counted 344 of 347 lines (99.1%)
+and 317 of 322 branches (98.4%), all six cover properties of the checkers,
+and 88 of the 89 bins of the covergroups in `dv/tb/dvr_cov.sv`, with the one
+missed bin excluded with its reason in `dv/coverage/exclusions.txt` (see
+known issues). Verilator counts no point for continuous assignments, so
+`dvr_bank.v` has no figure and `dvr_top.v` and `dvr_lane.v` one line each.
+The run took 26 minutes on a loaded machine.
 
 The design review findings and the tests that cover them are in
 `doc/design_review.rst`.
@@ -246,7 +310,7 @@ Each line is a missed target, a check that is not met, or a test listed in
 - The chained-stream target is missed: the FMA read ports are granted in
   84.8% of the cycles they request at the large build, against at least 90%
   (`tb/chain_stream/large/1`, listed), for the causes given above.
-- The large build misses 384 MHz at the slow corner by SYNTH_MISS
+- The large build misses 384 MHz at the slow corner by 379 ps (worst slack -378.5 ps, 13,746 failing endpoints)
   (`make synth SYNTH_KEEP=`). The failing paths are listed under Synthesis
   and timing.
 - The ordering invariant is not proved. `make formal-order` holds it for the
@@ -277,4 +341,17 @@ Each line is a missed target, a check that is not met, or a test listed in
 - The Murphi pipeline model was cut into two parts to stay inside five
   minutes, and what each leaves out is in `doc/verification.rst`.
 - The ISA simulator comparison runs at VLEN 256 and 128 only.
-LAYOUT_KNOWN
+- The lane's layout misses the fast-corner hold by 0.9 ps (`make pnr`). A
+  second attempt with a 20 ps hold margin in the flow closed the lane
+  (+4.6 ps) but left the cross-lane port at -19.7 ps, so the config keeps no
+  margin. Layout runs unit by unit at the smallest legal size, so paths
+  that cross units are timed only in the flat synthesis.
+- The covergroup bin of a read that merges two or more queued writes is not
+  hit by any run since saves moved into their write's bank cycle, and is
+  excluded with that reason. A directed test for it is still to be written.
+- The second attempt at the clock, not taken: computing the cross-lane
+  written flag from registered state and moving the transfer buffer's age
+  order into a per-entry matrix removed both failing paths, but flat
+  synthesis then gave -392.5 ps worst slack (15,658 failing endpoints) on a
+  write port stage's path into the read readiness flops, against -378.5 ps
+  without it, so it was not merged.

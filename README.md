@@ -302,6 +302,22 @@ The run took 26 minutes on a loaded machine.
 The design review findings and the tests that cover them are in
 `doc/design_review.rst`.
 
+Checks that are waived, excluded or not run for this release:
+
+- Two of the 43 mutants are waived as equivalent, each with its reason in
+  `dv/mutants/mutants.tsv` (m03 in `dvr_body`, m10 in `dvr_chain`).
+- Coverage leaves out the constant functions of `dvr_spec.v`, which run only
+  at elaboration, and the bin of a read that merges several queued writes
+  (`dv/coverage/exclusions.txt`, see known issues). The runs it leaves out are
+  named with their reasons in `dv/coverage/runs.txt`.
+- `make formal-order` and `make formal-top` are outside CI. The first holds
+  the ordering invariant to seven cycles and does not prove it, and the
+  second was not rerun on this release.
+- `make model` was rerun for the pipeline model after the save and kill
+  timing changed; the message and transfer-buffer models were not rerun.
+- `make test SIM=verilator` was not run in full on this release. Coverage
+  runs 101 of the top-level runs in Verilator.
+
 ## Known issues
 
 Each line is a missed target, a check that is not met, or a test listed in

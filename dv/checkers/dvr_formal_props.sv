@@ -1291,8 +1291,12 @@ module dvr_save_props #(
   cover property (@(posedge clk) disable iff `DVR_PROPS_OFF saved_q && watch_commit);
   c_save_restored :
   cover property (@(posedge clk) disable iff `DVR_PROPS_OFF restoring_q && restored_q);
+`ifdef FORMAL
+  // Proof harness only. In simulation the watched group is drawn at random,
+  // and a kill in the one cycle its save is read is too rare to count on.
   c_save_dropped :
   cover property (@(posedge clk) disable iff `DVR_PROPS_OFF saved_q && won_q && watch_kill);
+`endif
 
 endmodule
 

@@ -728,7 +728,9 @@ together with the live entries. The properties are:
 
 The cover points ``c_save_committed``, ``c_save_restored`` and
 ``c_save_dropped`` show that a save can reach its commit, a restore, and a
-kill while it reads its bank.
+kill while it reads its bank. The first two also count in ``make coverage``.
+The third is the proof's alone, because in simulation the watched group is
+drawn at random and rarely meets a kill in the one cycle its save is read.
 
 The free inputs keep to these rules, which the scoreboard and the write
 buffer carry in the design:

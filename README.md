@@ -328,9 +328,10 @@ Each line is a missed target, a check that is not met, or a test listed in
 - The chained-stream target is missed: the FMA read ports are granted in
   84.8% of the cycles they request at the large build, against at least 90%
   (`tb/chain_stream/large/1`, listed), for the causes given above.
-- The large build misses 384 MHz at the slow corner by 379 ps (worst slack -378.5 ps, 13,746 failing endpoints)
-  (`make synth SYNTH_KEEP=`). The failing paths are listed under Synthesis
-  and timing.
+- The large build misses 384 MHz at the slow corner by 379 ps (worst slack
+  -378.5 ps, 13,746 failing endpoints, `make synth SYNTH_KEEP=`) after two
+  attempts in this release. The failing paths are listed under Synthesis and
+  timing, and the second attempt below.
 - The ordering invariant is not proved. `make formal-order` holds it for the
   first seven cycles from reset (bounded), and its two unbounded tasks ran
   into their 25-minute limits undecided. It runs outside CI. The whole-top

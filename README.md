@@ -123,8 +123,8 @@ it. The targets are:
 
 `make ci` runs lint, test, elab, formal, mutants and coverage in that order.
 Tests and mutants run in the team's simulator, and coverage in Verilator.
-`.ci/run` on a clean clone took 29 minutes on this machine's eight cores, of
-which coverage took about 15 and the formal proof about 7.
+`.ci/run` on a clean clone took 30 minutes on this machine's eight cores, of
+which coverage took about 20 and the formal proof about 7.
 The tool-specific commands and versions are in `tools/README.rst`.
 
 ## Measured results

@@ -64,7 +64,7 @@ mutants:
 	python3 dv/mutants/run.py
 
 mutants-draw:
-	python3 dv/mutants/draw.py
+	python3 dv/mutants/draw.py $(DRAW_ARGS)
 
 coverage:
 	python3 dv/coverage/run.py

@@ -155,6 +155,17 @@ def read_table(path):
     return rows
 
 
+def added_lines(file, since):
+    """Line numbers of file that are new or changed since the commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", file], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def shuffle(lines):
     result = subprocess.run(["bash", "-c", "shuf --random-source=<(yes dravite)"],
                             input="\n".join(lines) + "\n", capture_output=True, text=True,
@@ -166,6 +177,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--since", help="draw only lines new or changed since this commit")
     args = parser.parse_args()
 
     operators = read_operators()
@@ -176,7 +188,10 @@ def main():
     pool = {}
     for path in sorted(Path("rtl").glob("dvr_*.v")):
         file = path.as_posix()
+        fresh = added_lines(file, args.since) if args.since else None
         for number, kind, old, new in candidates(path, operators):
+            if fresh is not None and number not in fresh:
+                continue
             if (file, " ".join(old.split())) not in taken:
                 pool[f"{file}:{number}"] = (file, number, kind, old, new)
     if not pool:

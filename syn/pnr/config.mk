@@ -12,6 +12,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# HOLD
+# Hold is repaired to 10 ps past zero. With no margin the lane's fast-corner hold ended at
+# -0.9 ps, and with 20 ps the repair of the cross-lane port stopped at its buffer limit.
+export HOLD_SLACK_MARGIN = 10
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60

@@ -1,0 +1,718 @@
+Dravite-VRF load-store unit specification
+=========================================
+
+The load-store unit (``dvr_lsu``) executes the RVV 1.0 vector loads and
+stores of the vector unit that the register file serves: unit-stride,
+strided and indexed accesses, their segment forms, whole-register and mask
+accesses, and fault-only-first loads. It takes the same speculative issue
+stream as the register file, with the same tags, commits and kills. Its load
+returns drive the register file's load port, and it reads index, store data
+and mask through three of the register file's read ports, with no glue in
+between. Toward memory it has a read channel and a write channel of one beat
+(DLEN bits) each, whose responses come back in any order.
+
+The unit is usable alone, and the register file does not depend on it. This
+document is what its ports do, complete enough to write the reference model
+and the tests from. Where it and the RTL disagree, the RTL is fixed. Terms of
+the register file (tag, group, body, element enables, kill, fault) are those
+of the Dravite-VRF interface specification.
+
+Inside, a descriptor queue decodes each instruction and dispatches loads to
+a load pipe and stores to a store pipe, each in program order and each on
+one instruction at a time, so a copy loop keeps both memory channels busy.
+The load pipe turns elements into beat reads, checks each against older
+stores, and assembles the responses in order into register groups. The store
+pipe probes the translation of its pages ahead of the data, builds one
+store-queue entry per beat, and hands committed entries in order to a
+write-combining buffer, which merges them and writes memory.
+
+.. code-block:: text
+
+      issue, commit, kill, fence          register file read ports (3)
+                 |                                    ^
+      +----------v-----------+           +------------+------------+
+      | dvr_lsu_iq           |---------->| dvr_lsu_opnd            |
+      | decode, descriptors  |           | index, store data, mask |
+      +-----+-----------+----+           +-----+-------------+-----+
+            | loads     | stores               | elements    | elements
+      +-----v-------+ +-v------------+         |             |
+      | dvr_lsu_agu |<-------------------------+             |
+      | dvr_lsu_ldq | | dvr_lsu_agu  |<----------------------+
+      +-----+-------+ | dvr_lsu_sq   |
+            |         +--+---------+-+
+            | reads      | probes  | committed entries
+            v            v         v
+      memory read channel      +-------------+
+            |                  | dvr_lsu_wcb |----> memory write channel
+            | responses        +-------------+
+      +-----v--------+
+      | dvr_lsu_lasm |----> load returns to the register file
+      +--------------+
+
+Parameters and builds
+---------------------
+
+The register file's VLEN, LANES and ELEN set the geometry, so DLEN, DBYTES,
+WPR, NGRP, GRP_W, VL_W and REG_W are as in the interface specification. The
+LSU adds its own:
+
+==========  =================================  =====  =====  ========
+parameter   legal values                       large  small  one lane
+==========  =================================  =====  =====  ========
+VLEN        as the register file               4,096  256    128
+LANES       as the register file               8      2      1
+ELEN        32 or 64                           64     64     64
+NRD         read IDs, 8 to 256, power of two   64     16     8
+SQ_DEPTH    store-queue beats, 8 to 256,       64     16     8
+            power of two
+WCB_DEPTH   write-combining beats, 2 to 16     8      4      2
+NWR         write IDs, 4 to 256, power of two  64     16     4
+NPROBE      page entries, 2 to 16, power of    8      4      2
+            two
+PAGE_BYTES  translation page, a power of two   4,096  4,096  4,096
+            of at least 4,096
+==========  =================================  =====  =====  ========
+
+The one-lane point is the edge where every queue fills. Addresses are 64
+bits. A beat is DBYTES bytes at an address that is a multiple of DBYTES, so
+a beat never spans a page. The derived widths are RD_ID_W = log2(NRD),
+WR_ID_W = log2(NWR), PROBE_ID_W = max(1, log2(NPROBE)) and MEM_ID_W = 1 +
+max(RD_ID_W, PROBE_ID_W). A build outside these ranges fails at elaboration.
+The shared widths and codes are in ``rtl/dvr_lsu_defs.vh``, which includes
+the register file's ``rtl/dvr_defs.vh``.
+
+Ports
+-----
+
+There is one clock (``clk``) and one synchronous, active-low reset
+(``rst_n``). Every output comes from a flop, except ``s_iss_ready``, which is
+also gated by ``s_kill_valid``. The port budgets are the register file's:
+inputs valid within 25% of the period after the edge, outputs valid 35% of
+the period before the next edge. ``s_`` ports receive requests and ``m_``
+ports drive them, so the ready of an ``m_`` channel is an input.
+
+Issue
+~~~~~
+
+=================  ===  =========  =========================================
+port               dir  width      meaning
+=================  ===  =========  =========================================
+s_iss_valid        in   1          issue request
+s_iss_ready        out  1          issue taken
+s_iss_tag          in   3          tag, as issued to the register file
+s_iss_spec         in   1          speculative flag
+s_iss_store        in   1          0 load, 1 store
+s_iss_mop          in   2          mop field
+s_iss_vs2          in   5          bits 24 to 20: lumop or sumop for mop 0,
+                                   the index register for indexed accesses
+s_iss_nf           in   3          nf field, fields minus one
+s_iss_mew          in   1          mew bit
+s_iss_width        in   3          width field
+s_iss_vsew         in   3          vtype.vsew
+s_iss_vlmul        in   3          vtype.vlmul
+s_iss_vill         in   1          vtype.vill
+s_iss_vl           in   VL_W       vl
+s_iss_vstart       in   VL_W       vstart
+s_iss_vm           in   1          0 masked by v0
+s_iss_vd           in   5          vd for a load, vs3 for a store
+s_iss_base         in   64         rs1 value
+s_iss_stride       in   64         rs2 value, for strided accesses
+=================  ===  =========  =========================================
+
+``s_iss_ready`` is high when a descriptor entry is free, the unit is out of
+reset and ``s_kill_valid`` is low. The queue holds eight descriptors. The
+issuer sends the register file, for the same tag, the destination or store
+data operand with the EEW, EMUL, nf and evl that the decode below gives, and
+vs2 and v0 as sources where they are read. The speculative flag is kept for
+the interface but changes nothing in the LSU, because returns already leave
+in element order (see Faults).
+
+Commit and kill
+~~~~~~~~~~~~~~~
+
+=================  ===  =========  =========================================
+port               dir  width      meaning
+=================  ===  =========  =========================================
+s_cmt_valid        in   1          commit, one per cycle, no ready
+s_cmt_tag          in   3          the oldest uncommitted tag
+s_kill_valid       in   1          kill or fault
+s_kill_ready       out  1          kill taken
+s_kill_tag         in   3          tag T
+s_kill_fault       in   1          0 kill, 1 fault
+s_kill_index       in   VL_W       element (segment) i of a fault
+=================  ===  =========  =========================================
+
+The commit and kill ports carry the register file's stream, every tag
+included, so the LSU knows the oldest uncommitted tag (0 after reset, and
+one past each commit). Age is the tag's distance from it, modulo 8.
+``s_kill_ready`` is high whenever the unit is out of reset.
+
+Done and status
+~~~~~~~~~~~~~~~
+
+=====================  ===  =========  =====================================
+port                   dir  width      meaning
+=====================  ===  =========  =====================================
+m_done_valid           out  1          done report, one-cycle pulse
+m_done_tag             out  3          its tag
+m_done_status          out  2          0 complete, 1 fault, 2 trim, 3 error
+m_done_index           out  VL_W       fault or trim element (segment) i
+m_done_cause           out  5          exception code or error code
+m_store_pending        out  1          a committed store is not yet done
+m_busy                 out  1          any instruction, entry, probe, read
+                                       or write in the unit
+m_wr_error             out  1          a write was acknowledged with an
+                                       error, held until reset
+s_fence_valid          in   1          fence request
+s_fence_ready          out  1          fence done
+=====================  ===  =========  =====================================
+
+Every instruction gets exactly one done report. At most one report goes out
+per cycle: an error first, then the load side, then the store side, and a
+report that loses waits. The cause of a fault or trim is the RISC-V exception
+code (4 or 6 for a misaligned element, 5, 7, 13 or 15 from the memory), and
+that of an error is an issue error code (see Decode). A fence is taken, with
+``s_fence_ready`` high, once no committed store is pending and the store
+queue, the write-combining buffer and the table of writes in flight hold no
+committed data. While ``s_fence_valid`` is high the buffer writes every
+entry.
+
+Load returns
+~~~~~~~~~~~~
+
+These connect one to one to the register file's load port (``m_ld_valid`` to
+``s_ld_valid``, ``m_ld_tag_ready`` from its ``m_ld_tag_ready``, and so on).
+
+=================  ===  ===========  =======================================
+port               dir  width        meaning
+=================  ===  ===========  =======================================
+m_ld_valid         out  1            load return
+m_ld_ready         in   1            return taken
+m_ld_tag           out  3            tag
+m_ld_group         out  GRP_W        destination group J
+m_ld_data          out  DLEN         group data
+m_ld_elem_en       out  DBYTES       element enables
+m_ld_last          out  1            closes the group, always 1
+m_ld_tag_ready     in   8            tags the register file takes now
+=================  ===  ===========  =======================================
+
+The LSU sends each body group of every field once, with ``m_ld_last`` set, in
+group order within an instruction (J = f x GPF + g, g outer and f inner, as
+the register file numbers segment groups), and instructions in program
+order. It offers a return only for a tag whose ``m_ld_tag_ready`` bit was set
+in the previous cycle. A return that is not taken stays offered, or is
+withdrawn when the tag's bit drops. Masked-off, tail and prestart elements
+have their enables clear, and a body group without an active element still
+gets its return. Because returns leave in instruction order, the oldest load
+always progresses.
+
+Register file reads
+~~~~~~~~~~~~~~~~~~~
+
+Three requesters, each on a read port of its own: requester 0 reads the
+index (operand code 1, vs2), requester 1 the store data (code 2, vs3) and
+requester 2 the mask (code 3, v0). Fields are flattened, requester k taking
+bits k x W upward.
+
+==================  ===  ============  =====================================
+port                dir  width         meaning
+==================  ===  ============  =====================================
+m_rd_valid          out  3             read request
+m_rd_ready          in   3             grant
+m_rd_tag            out  3 x 3         tag
+m_rd_opnd           out  3 x 2         operand code
+m_rd_group          out  3 x GRP_W     group J
+m_rd_rvalid         in   3             response, 3 cycles after the grant
+m_rd_rdata          in   3 x DLEN      group data
+m_rd_rerr           in   3             the read was refused
+m_rd_rerr_code      in   3 x 4         error code
+==================  ===  ============  =====================================
+
+A request is held unchanged until granted, as the register file requires. A
+refused read (``m_rd_rerr``) is a defect of the LSU and stops nothing, and
+the testbench fails on it.
+
+Memory read channel
+~~~~~~~~~~~~~~~~~~~
+
+=================  ===  =========  =========================================
+port               dir  width      meaning
+=================  ===  =========  =========================================
+m_mrd_valid        out  1          read or probe request
+m_mrd_ready        in   1          request taken
+m_mrd_id           out  MEM_ID_W   ID: top bit 0 read ID, 1 probe ID
+m_mrd_addr         out  64         beat address, low BEAT_OFF_W bits zero
+m_mrd_probe        out  1          probe: check the page, return no data
+m_mrd_rvalid       in   1          response, always taken
+m_mrd_rid          in   MEM_ID_W   ID of the request
+m_mrd_rdata        in   DLEN       beat data, zero for a probe or fault
+m_mrd_rfault       in   1          the access faults
+m_mrd_rcause       in   5          exception code of the fault
+=================  ===  =========  =========================================
+
+Every request gets one response, at least one cycle after its handshake and
+in any order. A probe checks that the page of its address is mapped for a
+store and returns no data. A page answers every read and probe alike while
+the unit holds an instruction that uses it. A probe wins the channel over a
+load read in the same cycle.
+
+Memory write channel
+~~~~~~~~~~~~~~~~~~~~
+
+=================  ===  =========  =========================================
+port               dir  width      meaning
+=================  ===  =========  =========================================
+m_mwr_valid        out  1          write request
+m_mwr_ready        in   1          request taken
+m_mwr_id           out  WR_ID_W    write ID
+m_mwr_addr         out  64         beat address
+m_mwr_strb         out  DBYTES     byte enables
+m_mwr_data         out  DLEN       beat data
+m_mwr_bvalid       in   1          acknowledgement, always taken
+m_mwr_bid          in   WR_ID_W    ID of the write
+m_mwr_berr         in   1          the write failed
+=================  ===  =========  =========================================
+
+The memory keeps no order between the two channels, and none between
+beats. A read of a beat with a write in flight can return the old data, and
+two writes of one beat in flight can land in either order, so the LSU keeps
+the order itself (see Memory ordering). A write never faults on
+translation, because its page was probed. A write acknowledged with an error
+sets ``m_wr_error`` and is otherwise ignored, since its store has already
+retired.
+
+Performance events
+~~~~~~~~~~~~~~~~~~
+
+Each is a one-cycle pulse.
+
+=====================  =====================================================
+port                   event
+=====================  =====================================================
+m_perf_rd_sent         a load read was taken by the read channel
+m_perf_probe_sent      a probe was taken by the read channel
+m_perf_wr_sent         a write was taken by the write channel
+m_perf_ld_return       a load return was taken by the register file
+m_perf_ld_store_wait   a load access waited on a store entry, a buffered
+                       beat or a write in flight
+m_perf_ld_range_wait   a load waited for an older store to queue its range
+m_perf_rd_id_wait      a load access waited for a read ID
+m_perf_sq_full         the store walk waited for a store-queue entry
+m_perf_wcb_merge       a committed entry merged into a buffered beat
+m_perf_wr_table_full   a buffered write waited for a write ID
+=====================  =====================================================
+
+Decode
+------
+
+The queue decodes each issue from its encoding fields. The access class
+follows mop and, for mop 0, lumop or sumop:
+
+=====  =================  ==================  ================================
+mop    vs2 field          class               instructions
+=====  =================  ==================  ================================
+00     00000              unit-stride         vle, vse, vlseg, vsseg
+00     10000 (load)       unit-stride,        vleff, vlsegff
+                          fault-only-first
+00     01000              whole-register      vl<n>re, vs<n>r
+00     01011              mask                vlm, vsm
+01     index register     indexed,            vluxei, vsuxei, vluxseg,
+                          unordered           vsuxseg
+10     ignored (rs2)      strided             vlse, vsse, vlsseg, vssseg
+11     index register     indexed, ordered    vloxei, vsoxei, vloxseg,
+                                              vsoxseg
+=====  =================  ==================  ================================
+
+The width field gives the EEW: 000 EEW 8, 101 EEW 16, 110 EEW 32, 111 EEW 64.
+For indexed accesses it is the index EEW, and the data EEW is SEW.
+NFIELDS = nf + 1 is the field count of a segment access. A whole-register
+access has one field, and its nf counts registers, and a mask access has
+one field.
+
+================  ====  ==========  ========================  ==============
+class             data  EMUL        evl                       uses vtype
+                  EEW
+================  ====  ==========  ========================  ==============
+unit-stride,      EEW   EEW / SEW   vl                        yes
+strided                 x LMUL
+indexed           SEW   LMUL        vl                        yes
+whole-register    EEW   NFIELDS     NFIELDS x VLEN / EEW      no
+mask              8     1           ceil(vl / 8)              yes
+================  ====  ==========  ========================  ==============
+
+An indexed access reads its index at the index EEW with index EMUL = EEW /
+SEW x LMUL. Fractional EMUL counts as one register below, and "fields" is
+the field count.
+
+An issue that breaks a rule is taken and refused: it gets a done report with
+status error and the cause of the first row below that applies, and nothing
+else happens. The report comes in the second cycle after the issue
+handshake.
+
+=====  ============  ===========================================================
+cause  name          rule broken
+=====  ============  ===========================================================
+16     RESERVED      mew is 1, the width is not one of the four above, lumop
+                     or sumop is not in the class table, a whole-register
+                     access has NFIELDS other than 1, 2, 4 or 8 or vm 0, a
+                     whole-register store has width other than 000, or a
+                     mask access has width other than 000, nf other than 0
+                     or vm 0
+1      VILL          a class that uses vtype sees vill set, or a reserved
+                     vsew or vlmul
+2      SEW           a class that uses vtype sees SEW above ELEN, or the
+                     data or index EEW is above ELEN
+3      EMUL          the data or index EMUL is outside 1/8 to 8, or fields x
+                     max(1, data EMUL) is above 8
+4      ALIGN         vd (vs3) is not a multiple of max(1, data EMUL), vd +
+                     fields x max(1, data EMUL) is above 32, or an index
+                     register is not a multiple of max(1, index EMUL) or
+                     its group runs past v31
+17     OVERLAP       a masked load's destination includes v0, an indexed
+                     segment load's destination overlaps its index group, or
+                     an indexed load's destination overlaps its index group
+                     in a way RVV 1.0 reserves (different EEW, outside the
+                     lowest part of the index group when the data EEW is
+                     smaller, or outside the highest part of the
+                     destination group when it is larger)
+5      VL            a class that uses vtype sees vl above VLMAX = LMUL x
+                     VLEN / SEW
+=====  ============  ===========================================================
+
+Codes 1 to 5 are the register file's codes of the same name, so one decode
+table serves both. An instruction with vstart at or above evl has an empty
+body: it makes no access and no return and is done, complete, two cycles
+after the issue handshake.
+
+Elements and accesses
+---------------------
+
+Element order and addresses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Elements (segments) are taken in increasing index i from vstart to evl - 1,
+fields f of a segment in increasing order. Element i is active when vm is 1
+or bit i of v0 is set. Whole-register and mask accesses are never masked.
+Inactive elements make no access and never fault. Element i, field f, is at
+byte address (modulo 2^64):
+
+==============  ============================================================
+class           address
+==============  ============================================================
+unit-stride     base + (i x NFIELDS + f) x EEW / 8
+strided         base + i x stride + f x EEW / 8, stride signed, 0 allowed
+indexed         base + index[i] + f x EEW / 8, the index zero-extended
+whole-register  base + i x EEW / 8
+mask            base + i
+==============  ============================================================
+
+An element whose address is not a multiple of EEW / 8 is misaligned. It
+faults at once with cause 4 (load) or 6 (store) and is not sent. An aligned
+element never spans a beat or a page, but a segment can span two beats, and
+then its fields go in two accesses.
+
+Beat accesses
+~~~~~~~~~~~~~
+
+Each pipe walks its instruction in element order and emits at most one
+access per cycle. An access is one beat and carries consecutive active
+elements (segments) whose bytes lie in that beat, at most DBYTES bytes of
+element data in all, so a stride of 0 still puts at most DLEN / EEW elements
+in one access. The walk closes an access when the next active element lies
+in another beat, or the byte count is reached. A unit-stride,
+whole-register or mask access is a whole beat, and the load assembler keeps
+the previous beat, so a misaligned base still returns one group per cycle.
+
+A load access takes the next read ID, in order, and frees it when the
+assembler has used the response. A store access becomes one store-queue
+entry: its byte enables and data, its beat address, its tag, and its page
+entry. Elements of one store that write the same byte of one beat are
+merged in element order, so the last one wins, for ordered and unordered
+indexed stores alike.
+
+Pages and probes
+~~~~~~~~~~~~~~~~
+
+The store pipe checks translation with probes before any data of a page can
+leave. At dispatch the queue has the store's byte range (see Memory
+ordering). A unit-stride, whole-register or mask store, and a strided store
+with a stride of at most PAGE_BYTES in magnitude, probes the pages of its
+range in walk order, up to NPROBE pages ahead of the walk. Any other store
+probes each new page as its walk reaches it. A page entry holds the page
+number and its answer (pending, clean, or fault with cause) and frees when
+no store-queue entry points at it and the walk has left the page. The walk
+waits when it needs a page entry and none is free.
+
+Every store-queue entry records its page entry. The walk assigns a fault to
+the first element (segment) that touches a page whose answer is a fault, and
+stops there. It also stops at once when a page of an entry already queued
+answers with a fault, because the walk could otherwise wait for a queue
+entry that only the faulting store's commit could free (see Ordering
+model). The loads need no probe: each read response carries its own fault.
+
+Memory ordering
+---------------
+
+A load reads memory directly, never from a store entry, so every ordering
+rule keeps a load from reading a beat before the older stores to it have
+been written and acknowledged.
+
+- Range check. At dispatch the queue computes the byte range of every
+  unit-stride, strided, whole-register and mask instruction from vstart to
+  evl - 1, ignoring the mask. The strided range uses a multiply pipelined
+  over stages of its own. An indexed instruction's range is unknown. A load
+  starts its first access only when every older store that has not yet
+  queued all its accesses has a known range that does not overlap the
+  load's. An older indexed store, or any older store for an indexed load,
+  holds the load until its accesses are queued.
+- Beat check. Before it is sent, a load access compares its beat address
+  with every store-queue entry of an older store, every write-combining
+  entry and every write in flight, in a stage of its own. It waits while any
+  of them matches. Store-queue entries of younger stores never hold it
+  (design review L4): an entry of a committed store is older than every
+  load, and an uncommitted one is compared by the age of its tag. A load
+  that waited on a younger store could never be committed, since that store
+  commits only after the load is done.
+- A load waiting on a write-combining entry makes that entry be written.
+- Stores write memory only after they commit. The issuer commits a load only
+  after its done report, so a younger store never overtakes an older load.
+- Committed entries move from the store queue to the write-combining buffer
+  in program order, each only when its store has committed, its page
+  answered clean and every older entry has moved (design review L2). A store
+  committed early can therefore never write a beat of a page that later
+  faults.
+- An entry for a beat the buffer holds merges into it, the younger bytes over
+  the older.
+- A buffer entry is written when the buffer needs room for the head of the
+  store queue (the entry filled longest ago goes first), when a load waits on
+  it, while a fence is requested, and after WCB_IDLE = 16 cycles without a
+  merge. Entries of different beats are written in any order, which RVWMO
+  allows.
+- A buffer entry frees when its write is taken by the channel. The write's
+  ID and beat address stay in the table of NWR writes in flight until its
+  acknowledgement, so the buffer's size does not bound the write rate. A
+  second write of a beat waits until the first is acknowledged, because the
+  memory keeps no order between them (design review L1).
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+- A load access and an older store's entry of one beat: the load waits
+  until the write is acknowledged. With a younger store's entry: the load
+  goes first, and the store's write cannot leave before the load is done.
+- Two stores to one beat: the younger store's bytes win, in the buffer by
+  the merge and in memory because the second write waits for the first one's
+  acknowledgement.
+- A buffered beat written in the cycle the store-queue head would merge into
+  it: the write goes, and the head takes a new entry in a later cycle.
+- An acknowledgement in the cycle a load access is checked: the check sees
+  the write in flight, and the load waits one more cycle.
+- A probe and a load read in one cycle: the probe is sent first.
+- A read response or acknowledgement for an ID whose instruction was killed:
+  taken and dropped.
+- Accesses of different beats, reads and writes alike: the order is free.
+
+Commit, kill, faults and done
+-----------------------------
+
+Commit and early commit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The issuer commits a load only after its done report. It may commit a store
+before the done report, as soon as the store is the oldest uncommitted
+instruction. A store longer than the free store queue needs this, because
+its entries cannot leave before commit.
+
+A store committed before its done report can still fault. ``m_store_pending``
+is high from the cycle after such a commit until the cycle after the store's
+done report. While it is high the issuer treats the store as uncommitted: it
+commits nothing younger and issues nothing without the speculative flag
+(design review L5). An instruction resent without the flag after ERR_UNDO
+could otherwise write the register file behind a store that then faults, and
+its writes could not be undone. The issuer applies the rule from its own
+early commit, and ``m_store_pending`` shows it from the next cycle. The
+issuer also does not reuse a tag before the LSU's done report of its
+previous use.
+
+Kill
+~~~~
+
+A kill of T drops T and every younger instruction in the LSU (by age):
+descriptors, the work of either pipe, store-queue entries of uncommitted
+stores, load reads not yet taken by the channel, and register file reads not
+yet granted, which the register file drops in the same cycle. Reads and
+probes in flight keep their IDs and page entries until their responses
+arrive, which are then dropped. A granted register file read of a killed tag
+still returns data three cycles later, and it is dropped. No request of a
+killed tag is offered from the cycle after the kill handshake. A done report
+of a killed tag may still go out in the kill cycle and is ignored by the
+issuer. A kill and a commit of the same tag in one cycle is an issuer error,
+and the kill wins.
+
+Faults
+~~~~~~
+
+A fault is element-precise. Its index i is the first element (segment) of
+the lowest faulting access in element order: a misaligned element, a read
+response with ``m_mrd_rfault``, or for stores the first element on a page
+whose probe faulted.
+
+- Load fault. The assembler reaches the faulting access in order, sends the
+  group holding elements below i with only those enables and last set (none
+  when i is the first element of a group), stops the instruction's remaining
+  accesses, whose IDs still drain, and reports the fault with i. That is the
+  register file's condition for raising the fault. A fault-only-first load
+  with i above 0 reports trim instead. The issuer then sends a fault of T at
+  i on the kill port to both blocks, after a trim as after a fault, and
+  continues with vl = i after a trim.
+- Store fault. The store stops at i and reports the fault once every page it
+  probed has answered. When the issuer then sends the fault of T at i, T's
+  entries of elements below i commit and the rest are dropped. A store
+  committed before its fault was found keeps its elements below i, drops
+  the rest when it reports the fault, and the issuer kills every younger
+  instruction without sending the fault.
+
+Because returns leave in element order, a group at or above a possible
+fault is never sent early. So a load issued without the speculative flag
+needs no extra hold.
+
+Done reports
+~~~~~~~~~~~~
+
+- A load is done in the cycle after its last group is taken by the register
+  file, or after its fault is sequenced.
+- A store is done in the cycle after every access has its entry (or the walk
+  stopped at a fault) and every probe of the store has answered.
+- An error is reported in the second cycle after the issue handshake.
+
+Register file read order
+------------------------
+
+Each requester reads its operand in the register file's required order,
+each group once: the index in group order, the store data segment-first (g
+outer, f inner), the mask in group order. The index and mask requesters
+serve both pipes, and they serve instructions in program order: a younger
+instruction's first read of the operand is presented only after every older
+LSU instruction that reads that operand has read it to its end (design
+review L3). A register file read must be held until granted, so a younger
+read waiting on RAW behind a writer that itself waits on WAR behind an older
+reader would otherwise hold the port for good. The store data requester
+serves the store pipe alone, which is already in order.
+
+A requester reads an operand to its end even after its instruction faults,
+trims or stops, and drops the data, so the register file sees every read it
+expects. Reads of a killed instruction stop at the kill.
+
+Reset
+-----
+
+``rst_n`` low clears all control state: the descriptor queue, both pipes, the
+store queue, the write-combining buffer, the page entries, the read and
+write IDs and ``m_wr_error``. While it is low every ready and valid output
+is low, ``m_store_pending`` and ``m_busy`` are low, and responses and
+acknowledgements are ignored. The LSU, the register file and the memory
+channels share the one reset: the memory must send no response or
+acknowledgement for a request made before the reset. Committed store data
+not yet written is lost, so software fences before a reset when that data
+matters.
+
+The first cycle with ``rst_n`` high takes an issue (unless ``s_kill_valid``
+is high), a commit, a kill and a fence, which is ready at once. The oldest
+uncommitted tag is then 0.
+
+Rates and targets
+-----------------
+
+- Unit-stride, whole-register and mask accesses move one beat per cycle in
+  each pipe. Strided and indexed accesses move one access per cycle, and
+  consecutive elements in one beat share an access. Segment accesses move one
+  segment per cycle when the segment lies in one beat. The load return path
+  sends one group per cycle.
+- A store that needs a new page entry at every access runs at NPROBE
+  accesses per probe round trip, which we accept because no target covers
+  it.
+- Targets, large build, memory latency 20 to 60 cycles, register file ready:
+  a unit-stride load stream (vle32, LMUL 8, aligned and misaligned) sends a
+  read in at least 90% of cycles over 20,000 cycles; a unit-stride store
+  stream sends a write in at least 90%; a copy loop of the two keeps both
+  channels at 90% each; strided and indexed streams with one element per
+  beat send a read in at least 90%; a unit-stride store stream writes each
+  beat exactly once.
+
+None of these has been measured yet, since the RTL of the pipes is not
+written.
+
+Ordering model
+--------------
+
+The ordering rules above were model-checked in Murphi before the RTL of the
+queues (``dv/murphi/lsu_order.m``, run by ``make model``). The model takes
+one unit step at a time: four instructions, two loads and two stores in
+every program order, each touching beat 0 or beats 0 and 1, each beat on a
+page of its own, a store queue of two entries, a write-combining buffer of
+one, and two writes in flight. Pages answer at random, consistently, with at
+most one unmapped page in a run, and the issuer commits, commits stores
+early, sends faults and trims, kills once per run from any uncommitted tag,
+and may issue one instruction without the speculative flag. It checks that
+every load returns the data of the youngest older store that keeps a write
+of the beat, that memory ends with the youngest committed data of every
+beat, that only committed stores reach the buffer and memory and none at or
+above its fault, that the store queue stays in program order, that no
+committed or unflagged instruction is killed, and that the program always
+finishes (deadlock).
+
+``make model`` runs four parts, each under five minutes: the default, one
+store-queue entry (so a two-beat store finishes only through early commit),
+an indexed part (both stores and the first load indexed, with one shared
+index requester, the second load writing the index register, and probes at
+the walk), and fault-only-first loads. With ``--counterexamples`` it turns
+each rule back and expects its check to fail:
+
+===================  =======================================  ============
+rule turned back     what the model finds                     review
+===================  =======================================  ============
+RANGE_CHECK          a load misses an older store's data      L4 (range)
+AGE_CHECK            deadlock: a load waits on a younger      L4
+                     store's entry
+TABLE_CHECK          a load reads a beat whose write is in    L1
+                     flight and misses it
+SECOND_WRITE_WAITS   two writes of a beat land out of order   L1
+PAGE_GATE            an entry at the fault of an early-       L2
+                     committed store leaves the queue
+PENDING_RULE         a store faults after a younger           L5
+                     instruction committed
+INDEX_ORDER          deadlock on the index requester          L3
+STOP_AT_ANY_FAULT    deadlock of a store whose queued beat    model
+                     faulted (one-entry store queue)
+===================  =======================================  ============
+
+Each counterexample is written out as a directed case in
+``dv/tests/cases/lsu/``.
+
+What the model made us decide:
+
+- The walk stops when any page of an entry already queued answers with a
+  fault, not only when it reaches a faulting page. Otherwise a store whose
+  first beat faults after it was queued goes on walking, waits for a queue
+  entry that only its own commit can free, and never reports done.
+- A trim is sent on the kill port like a fault. The register file needs
+  every body group closed, and only a fault at i releases the groups at and
+  above i.
+- A requester reads an operand to its end even after its instruction stops,
+  so the program-order rule of the index and mask requesters cannot wait on
+  an instruction that will read no more.
+- Store-queue entries carry a committed flag beside their tag, and a
+  committed entry is older than every load. Tags are reused, and a committed
+  store's entries can outlive its tag's next issue.
+- The buffer writes a beat when a load waits on it. Without that, or the
+  idle count, a load behind a buffered beat could wait forever.
+
+What the model leaves out: byte enables inside a beat (an access covers a
+whole beat, so a merge keeps the younger store's data), a beat alone on the
+second page, read IDs and their limit, the load port's tag ready, tag reuse
+after a kill, the restart of a faulting instruction from vstart, the idle
+count, the mask and store data requesters, and the pipeline stages of the
+checks, which the model takes in one step over the queue, the buffer and the
+table. The checks look at state that only grows or only drains while a load
+waits, so a registered check sees the same entries a cycle later, and the
+stage costs a cycle but not an order.

@@ -499,3 +499,91 @@ gained 1.2 points at seed 1 and 1.6 at seed 2, and the change was not taken.
      - The design notes give the corrected breakdown and the measured
        figures.
      - not a test
+
+Review of the load-store unit plan
+----------------------------------
+
+The load-store unit is the first companion block. Its plan was reviewed
+before any design work by a reviewer who had no part in it, working from the
+requirements, the plan and the interface specification. The fixes are in the
+load-store unit specification. The Murphi model ``lsu_order`` (``make
+model``) checks each fix and, with ``--counterexamples``, fails with the fix
+turned back. No RTL of the pipes exists yet, so every test named below is
+planned, with its stimulus in ``dv/tests/cases/lsu/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - A unit-stride vse32 stream at LMUL 8, large build. The
+       write-combining buffer kept a sent entry until its acknowledgement,
+       so its eight entries bounded the writes in flight to about 19% of
+       cycles against the 90% target (9% at the small build). A younger
+       store's new entry for a beat already sent could also be written
+       before the first and land first.
+     - medium
+     - A buffer entry frees when its write is sent, and the write's ID and
+       beat stay in a table of NWR writes in flight until acknowledged.
+       Loads check that table, and a second write of a beat waits for the
+       first one's acknowledgement.
+     - Murphi model ``lsu_order`` (checks fail with TABLE_CHECK or
+       SECOND_WRITE_WAITS turned back). Planned: the directed cases
+       ``write_in_flight`` and ``second_write``, and the store stream rate
+       run of the LSU testbench.
+   * - L2
+     - vse32 at LMUL 8 from page + 4,032 with the next page unmapped,
+       committed early as the oldest instruction. Its beat in the second
+       page reached memory before the probe fault came back. Gating every
+       page on its probe instead stalled 20 to 60 cycles per page.
+     - high
+     - Probes run ahead of the data, and an entry leaves for the buffer only
+       when its store has committed, its page answered clean and every
+       older entry has left. The model added a rule: the walk stops when
+       any page of an entry already queued answers with a fault.
+     - Murphi model ``lsu_order`` (PAGE_GATE and STOP_AT_ANY_FAULT turned
+       back). Planned: the directed cases ``early_commit_page_fault`` and
+       ``queued_beat_fault``.
+   * - L3
+     - An indexed load waits behind an older load while a younger indexed
+       store takes the shared index requester. The store's read of v4 waits
+       on RAW behind a writer of v4, which waits on WAR behind the indexed
+       load's unread v4, and the load cannot get the requester. Deadlock.
+       The same with the mask requester.
+     - high
+     - The index and mask requesters serve instructions in program order,
+       and a requester reads an operand to its end even after its
+       instruction stops.
+     - Murphi model ``lsu_order``, indexed part (deadlock with INDEX_ORDER
+       turned back). Planned: the directed case ``index_requester_order``.
+   * - L4
+     - A load waits in the load pipe behind an earlier load while a younger
+       store to the same address queues its beats from the idle store pipe.
+       The load matched the younger store's uncommitted entries and waited,
+       and the store commits only after the load is done. Deadlock.
+     - high
+     - Store-queue entries carry their tag and a committed flag, and a load
+       is checked only against entries of older stores, by age from the
+       oldest uncommitted tag.
+     - Murphi model ``lsu_order`` (deadlock with AGE_CHECK turned back, and
+       a missed store with RANGE_CHECK turned back). Planned: the directed
+       cases ``younger_store_entry`` and ``range_check``.
+   * - L5
+     - One lane, two banks, VLEN 128, undo depth 8: a 64-element strided
+       store is committed early as the oldest. A younger vadd.vv at LMUL 8
+       gets ERR_UNDO and is resent without the speculative flag. The store's
+       probe then faults at element 20, and the vadd's writes cannot be
+       undone.
+     - high
+     - Committed store pending is high from an early commit until the
+       store's done report. The issuer treats the store as uncommitted
+       meanwhile, committing nothing younger and issuing nothing without
+       the flag, and reuses no tag before its done report.
+     - Murphi model ``lsu_order`` (PENDING_RULE turned back). Planned: the
+       directed case ``store_pending`` and the system test with the
+       register file.

@@ -1,0 +1,2 @@
++incdir+rtl
+rtl/dvr_lsu_decode.v

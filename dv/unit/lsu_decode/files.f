@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/dvr_lsu_decode.v
+dv/unit/lsu_decode/tb_lsu_decode.sv

@@ -91,6 +91,34 @@ inputs valid within 25% of the period after the edge, outputs valid 35% of
 the period before the next edge. ``s_`` ports receive requests and ``m_``
 ports drive them, so the ready of an ``m_`` channel is an input.
 
+=========================================  =================================
+event                                      timing
+=========================================  =================================
+done report of an error or an empty body   second cycle after the issue
+                                           handshake
+done report of a load                      cycle after its last return is
+                                           taken, or after its faulting
+                                           access is reached
+done report of a store                     cycle after its last entry is
+                                           queued or its last probe
+                                           answers, whichever is later
+``m_store_pending``                        high from the cycle after an
+                                           early commit to the cycle after
+                                           the store's done report
+commit                                     a committed entry can move from
+                                           the cycle after the commit
+kill                                       no request of a killed tag is
+                                           offered from the cycle after the
+                                           handshake
+register file read data                    three cycles after the grant
+memory response, acknowledgement           one cycle or more after the
+                                           request's handshake
+``m_wr_error``                             cycle after an acknowledgement
+                                           with an error
+``s_fence_ready``                          cycle after the last committed
+                                           write is acknowledged, or at once
+=========================================  =================================
+
 Issue
 ~~~~~
 
@@ -346,8 +374,7 @@ the field count.
 
 An issue that breaks a rule is taken and refused: it gets a done report with
 status error and the cause of the first row below that applies, and nothing
-else happens. The report comes in the second cycle after the issue
-handshake.
+else happens.
 
 =====  ============  ===========================================================
 cause  name          rule broken
@@ -381,8 +408,7 @@ cause  name          rule broken
 
 Codes 1 to 5 are the register file's codes of the same name, so one decode
 table serves both. An instruction with vstart at or above evl has an empty
-body: it makes no access and no return and is done, complete, two cycles
-after the issue handshake.
+body: it makes no access and no return, and its done report is complete.
 
 Elements and accesses
 ---------------------
@@ -481,36 +507,28 @@ been written and acknowledged.
   answered clean and every older entry has moved (design review L2). A store
   committed early can therefore never write a beat of a page that later
   faults.
-- An entry for a beat the buffer holds merges into it, the younger bytes over
-  the older.
-- A buffer entry is written when the buffer needs room for the head of the
-  store queue (the entry filled longest ago goes first), when a load waits on
-  it, while a fence is requested, and after WCB_IDLE = 16 cycles without a
-  merge. Entries of different beats are written in any order, which RVWMO
-  allows.
-- A buffer entry frees when its write is taken by the channel. The write's
-  ID and beat address stay in the table of NWR writes in flight until its
-  acknowledgement, so the buffer's size does not bound the write rate. A
-  second write of a beat waits until the first is acknowledged, because the
-  memory keeps no order between them (design review L1).
 
-Requests that meet
-~~~~~~~~~~~~~~~~~~
+Write-combining buffer
+~~~~~~~~~~~~~~~~~~~~~~
 
-- A load access and an older store's entry of one beat: the load waits
-  until the write is acknowledged. With a younger store's entry: the load
-  goes first, and the store's write cannot leave before the load is done.
-- Two stores to one beat: the younger store's bytes win, in the buffer by
-  the merge and in memory because the second write waits for the first one's
-  acknowledgement.
-- A buffered beat written in the cycle the store-queue head would merge into
-  it: the write goes, and the head takes a new entry in a later cycle.
-- An acknowledgement in the cycle a load access is checked: the check sees
-  the write in flight, and the load waits one more cycle.
-- A probe and a load read in one cycle: the probe is sent first.
-- A read response or acknowledgement for an ID whose instruction was killed:
-  taken and dropped.
-- Accesses of different beats, reads and writes alike: the order is free.
+The buffer holds WCB_DEPTH beats, each with its beat address, byte enables
+and data, in flops. It takes the head of the store queue when the head can
+move (committed, page clean, every older entry gone):
+
+- A head whose beat the buffer holds merges into that entry, its enabled
+  bytes over the older ones.
+- Otherwise it takes a free entry. When none is free, the entry filled
+  longest ago is written to make room.
+
+An entry is written when the buffer needs room, when a load access waits on
+it, while ``s_fence_valid`` is high, and after WCB_IDLE = 16 cycles without
+a merge. Entries of different beats are written in any order, which RVWMO
+allows. An entry frees when its write is taken by the channel. The write's
+ID (the lowest free one) and beat address then stay in the table of NWR
+writes in flight until the acknowledgement, so the buffer's size does not
+bound the write rate. A second write of a beat waits until the first one is
+acknowledged, because the memory keeps no order between them (design review
+L1), and a buffered write also waits while every write ID is taken.
 
 Commit, kill, faults and done
 -----------------------------
@@ -523,9 +541,9 @@ before the done report, as soon as the store is the oldest uncommitted
 instruction. A store longer than the free store queue needs this, because
 its entries cannot leave before commit.
 
-A store committed before its done report can still fault. ``m_store_pending``
-is high from the cycle after such a commit until the cycle after the store's
-done report. While it is high the issuer treats the store as uncommitted: it
+A store committed before its done report can still fault, and
+``m_store_pending`` shows such a store. While it is high the issuer treats
+the store as uncommitted: it
 commits nothing younger and issues nothing without the speculative flag
 (design review L5). An instruction resent without the flag after ERR_UNDO
 could otherwise write the register file behind a store that then faults, and
@@ -572,18 +590,9 @@ whose probe faulted.
   the rest when it reports the fault, and the issuer kills every younger
   instruction without sending the fault.
 
-Because returns leave in element order, a group at or above a possible
-fault is never sent early. So a load issued without the speculative flag
-needs no extra hold.
-
-Done reports
-~~~~~~~~~~~~
-
-- A load is done in the cycle after its last group is taken by the register
-  file, or after its fault is sequenced.
-- A store is done in the cycle after every access has its entry (or the walk
-  stopped at a fault) and every probe of the store has answered.
-- An error is reported in the second cycle after the issue handshake.
+Returns leave in element order, so no group at or above a possible fault is
+sent early, and a load issued without the speculative flag needs no extra
+hold.
 
 Register file read order
 ------------------------
@@ -602,6 +611,30 @@ serves the store pipe alone, which is already in order.
 A requester reads an operand to its end even after its instruction faults,
 trims or stops, and drops the data, so the register file sees every read it
 expects. Reads of a killed instruction stop at the kill.
+
+Requests that meet
+------------------
+
+- A load access and an older store's entry of one beat: the load waits
+  until the write is acknowledged. With a younger store's entry: the load
+  goes first, and the store's write cannot leave before the load is done.
+- Two stores to one beat: the younger store's bytes win, in the buffer by
+  the merge and in memory because the second write waits for the first one's
+  acknowledgement.
+- A buffered beat written in the cycle the store-queue head would merge into
+  it: the write goes, and the head takes a new entry in a later cycle.
+- An acknowledgement in the cycle a load access is checked: the check sees
+  the write in flight, and the load waits one more cycle.
+- A probe and a load read in one cycle: the probe is sent first.
+- A store committed in the cycle a fence is requested: the fence waits for
+  its writes.
+- A commit of an older tag and a kill of a younger one in one cycle: both
+  take effect.
+- An issue and a kill in one cycle: the issue waits, since ``s_iss_ready`` is
+  low while ``s_kill_valid`` is high.
+- A read response or acknowledgement for an ID whose instruction was killed:
+  taken and dropped.
+- Accesses of different beats, reads and writes alike: the order is free.
 
 Reset
 -----
@@ -661,12 +694,13 @@ above its fault, that the store queue stays in program order, that no
 committed or unflagged instruction is killed, and that the program always
 finishes (deadlock).
 
-``make model`` runs four parts, each under five minutes: the default, one
+``make model`` runs three parts, each under five minutes: the default, one
 store-queue entry (so a two-beat store finishes only through early commit),
-an indexed part (both stores and the first load indexed, with one shared
+and an indexed part (both stores and the first load indexed, with one shared
 index requester, the second load writing the index register, and probes at
-the walk), and fault-only-first loads. With ``--counterexamples`` it turns
-each rule back and expects its check to fail:
+the walk). A trim goes to the kill port as a fault does, so the load faults
+stand for trims. With ``--counterexamples`` it turns each rule back and
+expects its check to fail:
 
 ===================  =======================================  ============
 rule turned back     what the model finds                     review

@@ -33,7 +33,8 @@
 -- register, indexed stores probe each page as the walk reaches it, and an
 -- indexed store blocks every younger load until its accesses are queued. A
 -- requester reads an operand to its end even after its instruction stopped.
--- With FOF set, a load that faults above its first access reports a trim.
+-- A fault-only-first trim goes to the kill port as a fault does, so the
+-- load faults stand for trims too.
 --
 -- Left out to stay within five minutes: a beat alone in the second page,
 -- byte enables inside a beat (every access writes or reads a whole beat, so
@@ -53,7 +54,6 @@ const
   WCB_DEPTH: 1;                         -- write-combining entries
   NWR: 2;                               -- writes in flight
   FAULTS: true;                         -- probes and reads may fault
-  FOF: false;                           -- loads are fault-only-first
   INDEXED: false;                       -- indexed stores and first load
 
   -- Design rules. Set one to false to see the check that needs it fail.
@@ -76,7 +76,7 @@ type
   count_t: 0..2;
   kind_t: enum {LOAD, STORE};
   pattern_t: enum {LOW, BOTH};
-  status_t: enum {COMPLETE, FAULTED, TRIMMED};
+  status_t: enum {COMPLETE, FAULTED};
   read_t: enum {UNSENT, SENT, ANSWERED, BAD, GONE};
   answer_t: enum {UNASKED, ASKED, CLEAN, UNMAPPED};
   page_t: enum {UNKNOWN, MAPPED, NOT_MAPPED};
@@ -508,9 +508,9 @@ ruleset i: instr_t do
   end;
 
   -- The kept part of the faulting instruction becomes permanent, and
-  -- every younger one is killed. A trim is sent on the kill port as a fault.
+  -- every younger one is killed.
   rule "apply a fault"
-    oldest_uncommitted(i) & (PENDING_RULE -> !pending()) & done[i] & status[i] != COMPLETE
+    oldest_uncommitted(i) & (PENDING_RULE -> !pending()) & done[i] & status[i] = FAULTED
   ==>
   begin
     committed[i] := true;
@@ -580,7 +580,7 @@ ruleset i: instr_t do
     else
       stopped[i] := true;
       done[i] := true;
-      status[i] := (FOF & a > 0) ? TRIMMED : FAULTED;
+      status[i] := FAULTED;
       fault_at[i] := a;
     endif;
   end;

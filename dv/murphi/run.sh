@@ -100,15 +100,14 @@ if [ "${1:-}" = --counterexamples ]; then
   done
 fi
 
-# Load-store ordering: the default, one store-queue entry, the indexed part
-# and fault-only-first loads, and with --counterexamples each rule turned back
+# Load-store ordering: the default, one store-queue entry and the indexed
+# part, and with --counterexamples each rule turned back
 lsu=dv/murphi/lsu_order.m
 lsu_indexed='s/^  INDEXED: false;/  INDEXED: true;/'
 lsu_small='s/^  SQ_DEPTH: 2;/  SQ_DEPTH: 1;/'
 check lsu_order "$lsu" clean || failed=1
 variant lsu_order_small_queue "$lsu" clean "$lsu_small" || failed=1
 variant lsu_order_indexed "$lsu" clean "$lsu_indexed" || failed=1
-variant lsu_order_fof "$lsu" clean 's/^  FOF: false;/  FOF: true;/' || failed=1
 if [ "${1:-}" = --counterexamples ]; then
   for rule in RANGE_CHECK AGE_CHECK TABLE_CHECK SECOND_WRITE_WAITS PAGE_GATE PENDING_RULE; do
     variant "lsu_order_$rule" "$lsu" error "s/^\\(  $rule: \\)true;/\\1false;/" || failed=1

@@ -499,7 +499,6 @@ been written and acknowledged.
   load, and an uncommitted one is compared by the age of its tag. A load
   that waited on a younger store could never be committed, since that store
   commits only after the load is done.
-- A load waiting on a write-combining entry makes that entry be written.
 - Stores write memory only after they commit. The issuer commits a load only
   after its done report, so a younger store never overtakes an older load.
 - Committed entries move from the store queue to the write-combining buffer
@@ -685,7 +684,7 @@ every program order, each touching beat 0 or beats 0 and 1, each beat on a
 page of its own, a store queue of two entries, a write-combining buffer of
 one, and two writes in flight. Pages answer at random, consistently, with at
 most one unmapped page in a run, and the issuer commits, commits stores
-early, sends faults and trims, kills once per run from any uncommitted tag,
+early, sends faults, kills once per run from any uncommitted tag,
 and may issue one instruction without the speculative flag. It checks that
 every load returns the data of the youngest older store that keeps a write
 of the beat, that memory ends with the youngest committed data of every
@@ -698,8 +697,9 @@ finishes (deadlock).
 store-queue entry (so a two-beat store finishes only through early commit),
 and an indexed part (both stores and the first load indexed, with one shared
 index requester, the second load writing the index register, and probes at
-the walk). A trim goes to the kill port as a fault does, so the load faults
-stand for trims. With ``--counterexamples`` it turns each rule back and
+the walk). In ``make model`` they explore 2,071,590, 1,324,919 and
+2,168,170 states, in 104 s, 56 s and 128 s. A trim goes to the kill port as
+a fault does, so the load faults stand for trims. With ``--counterexamples`` it turns each rule back and
 expects its check to fail:
 
 ===================  =======================================  ============

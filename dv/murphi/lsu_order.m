@@ -131,6 +131,7 @@ begin
   return pattern[i] = BOTH ? 2 : 1;
 end;
 
+-- Access a of every instruction is beat a, on page a.
 function beat_of(i: instr_t; a: access_t): beat_t;
 begin
   return a;

@@ -538,6 +538,11 @@ until the restore drain ends.
   ever hold) is killed and resent without the flag once every older
   instruction has committed. Only for such an instruction does the load unit
   hold back writes at or above an element that may still fault.
+- A store that the load-store unit shows as committed store pending was
+  committed before it was done and can still fault. While that status is
+  high the issuer treats the store as uncommitted: it commits nothing
+  younger and issues nothing without the speculative flag, so that the
+  store's fault can still roll back every younger instruction.
 - A commit and a kill of the same tag in one cycle is ERR_COMMIT, and the
   kill proceeds.
 - A kill drops, in its own cycle, every write of a killed tag in the port

@@ -548,6 +548,7 @@ commits nothing younger and issues nothing without the speculative flag
 could otherwise write the register file behind a store that then faults, and
 its writes could not be undone. The issuer applies the rule from its own
 early commit, and ``m_store_pending`` shows it from the next cycle. The
+interface specification states the rule for the register file's side. The
 issuer also does not reuse a tag before the LSU's done report of its
 previous use.
 

@@ -460,8 +460,8 @@ Pages and probes
 ~~~~~~~~~~~~~~~~
 
 The store pipe checks translation with probes before any data of a page can
-leave. At dispatch the queue has the store's byte range (see Memory
-ordering). A unit-stride, whole-register or mask store, and a strided store
+leave. When the store is dispatched to the store pipe, the queue has its
+byte range (see Memory ordering). A unit-stride, whole-register or mask store, and a strided store
 with a stride of at most PAGE_BYTES in magnitude, probes the pages of its
 range in walk order, up to NPROBE pages ahead of the walk. Any other store
 probes each new page as its walk reaches it. A page entry holds the page
@@ -483,11 +483,12 @@ A load reads memory directly, never from a store entry, so every ordering
 rule keeps a load from reading a beat before the older stores to it have
 been written and acknowledged.
 
-- Range check. At dispatch the queue computes the byte range of every
-  unit-stride, strided, whole-register and mask instruction from vstart to
-  evl - 1, ignoring the mask. The strided range uses a multiply pipelined
-  over stages of its own. An indexed instruction's range is unknown. A load
-  starts its first access only when every older store that has not yet
+- Range check. When a descriptor enters the queue, the queue computes the
+  byte range of every unit-stride, strided, whole-register and mask
+  instruction from vstart to evl - 1, ignoring the mask. The strided range
+  uses a multiply pipelined over stages of its own. An indexed
+  instruction's range is unknown, and so is a range still being computed. A
+  load starts its first access only when every older store that has not yet
   queued all its accesses has a known range that does not overlap the
   load's. An older indexed store, or any older store for an indexed load,
   holds the load until its accesses are queued.

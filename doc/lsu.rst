@@ -487,7 +487,8 @@ been written and acknowledged.
   byte range of every unit-stride, strided, whole-register and mask
   instruction from vstart to evl - 1, ignoring the mask. The strided range
   uses a multiply pipelined over stages of its own. An indexed
-  instruction's range is unknown, and so is a range still being computed. A
+  instruction's range is unknown, and so is a range still being computed or
+  one that wraps past the top of the address space. A
   load starts its first access only when every older store that has not yet
   queued all its accesses has a known range that does not overlap the
   load's. An older indexed store, or any older store for an indexed load,

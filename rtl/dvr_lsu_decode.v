@@ -69,7 +69,6 @@ module dvr_lsu_decode #(
 
   // Sums of signed log2 values, wide enough for -9 to 9
   localparam integer LOG_W = 5;
-  localparam integer VLEN_LOG = $clog2(VLEN);
   localparam [VL_W-1:0] VLEN_VL = VLEN[VL_W-1:0];
 
   reg m_dec_valid_reg;

@@ -753,3 +753,19 @@ checks, which the model takes in one step over the queue, the buffer and the
 table. The checks look at state that only grows or only drains while a load
 waits, so a registered check sees the same entries a cycle later, and the
 stage costs a cycle but not an order.
+
+Build status
+------------
+
+Of the RTL, only the decode stage of the descriptor queue is written
+(``rtl/dvr_lsu_decode.v``, with the lists ``rtl/lsu_large.f``,
+``rtl/lsu_small.f`` and ``rtl/lsu_lane1.f``). Its unit test (``make test
+ONLY='unit/lsu_decode/*'``) checks 60,200 descriptors at each of the large,
+small, one-lane and ELEN 32 points against a decode written from this
+document, with random backpressure and a reset in mid-traffic, and passes in
+both simulators. Verilator ``-Wall``, slang and the synthesis lint pass on it
+at the three LSU builds when run by hand. ``make lint`` and ``make elab`` do
+not run these lists yet, because they take the register file's top. The
+other units, the top, the testbench and the directed test of
+``dv/tests/cases/lsu/`` are not built, and nothing of the LSU has been
+synthesized.

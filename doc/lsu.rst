@@ -701,7 +701,7 @@ store-queue entry (so a two-beat store finishes only through early commit),
 and an indexed part (both stores and the first load indexed, with one shared
 index requester, the second load writing the index register, and probes at
 the walk). In ``make model`` they explore 2,071,590, 1,324,919 and
-2,168,170 states, in 104 s, 56 s and 128 s. A trim goes to the kill port as
+2,168,170 states, each in under 130 s on this machine's shared cores. A trim goes to the kill port as
 a fault does, so the load faults stand for trims. With ``--counterexamples`` it turns each rule back and
 expects its check to fail:
 

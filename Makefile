@@ -1,7 +1,9 @@
 BUILD ?= build
 NPROC := $(shell nproc)
 LINT_LISTS := build_large build_small edge_lane1 edge_wide edge_elen32 edge_narrow
-LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilator.result \
+LSU_LISTS := lsu_large lsu_small lsu_lane1
+LSU_TOP := dvr_lsu_decode
+LINT_RESULTS := $(foreach list,$(LINT_LISTS) $(LSU_LISTS),$(BUILD)/logs/lint/$(list).verilator.result \
                   $(BUILD)/logs/lint/$(list).slang.result)
 
 export BUILD
@@ -33,11 +35,14 @@ lint:
 	@$(MAKE) --no-print-directory -j$(NPROC) $(LINT_RESULTS)
 	$(call summary,$(LINT_RESULTS))
 
+# The load-store unit's lists take its top so far, the decode stage.
+lint_top = $(if $(filter lsu_%,$(1)),$(LSU_TOP),dvr_top)
+
 $(BUILD)/logs/lint/%.verilator.result: FORCE
-	$(call check,lint/$*/verilator,verilator --lint-only -Wall -f rtl/$*.f --top-module dvr_top,%Warning)
+	$(call check,lint/$*/verilator,verilator --lint-only -Wall -f rtl/$*.f --top-module $(call lint_top,$*),%Warning)
 
 $(BUILD)/logs/lint/%.slang.result: FORCE
-	$(call check,lint/$*/slang,slang -Werror -f rtl/$*.f --top dvr_top,warning:)
+	$(call check,lint/$*/slang,slang -Werror -f rtl/$*.f --top $(call lint_top,$*),warning:)
 
 # SIMULATION
 test:

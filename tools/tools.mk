@@ -6,7 +6,8 @@ export SIM
 # SYNTHESIS LINT
 # Refuses latches, combinational loops, undriven and multiply driven nets in the shipped builds.
 SYNTH_LINT := gatesyn lint --top dvr_top --rules chip --no-latches
-ELAB_RESULTS := $(foreach build,large small,$(BUILD)/logs/elab/$(build).result)
+ELAB_RESULTS := $(foreach build,large small,$(BUILD)/logs/elab/$(build).result) \
+                $(foreach list,$(LSU_LISTS),$(BUILD)/logs/elab/$(list).result)
 
 .PHONY: elab
 
@@ -14,6 +15,9 @@ elab:
 	@rm -f $(ELAB_RESULTS)
 	@$(MAKE) --no-print-directory -j$(NPROC) $(ELAB_RESULTS)
 	$(call summary,$(ELAB_RESULTS))
+
+$(BUILD)/logs/elab/lsu_%.result: FORCE
+	$(call check,elab/lsu_$*,gatesyn lint --top $(LSU_TOP) --rules chip --no-latches -f rtl/lsu_$*.f)
 
 $(BUILD)/logs/elab/%.result: FORCE
 	$(call check,elab/$*,$(SYNTH_LINT) -f rtl/build_$*.f)

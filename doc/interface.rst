@@ -102,9 +102,10 @@ code  name          cause
 1     ERR_VILL      vill set, or a reserved vsew or vlmul
 2     ERR_SEW       SEW or a declared operand's EEW above ELEN, or a
                     reserved EEW code
-3     ERR_EMUL      an operand's EMUL = LMUL x EEW / SEW outside 1/8 to 8
+3     ERR_EMUL      an operand's EMUL = LMUL x EEW / SEW outside 1/8 to 8,
+                    or nf x max(1, EMUL) above 8 for a segment operand
 4     ERR_ALIGN     a register not a multiple of its EMUL, or its group
-                    past v31
+                    or a field of a segment operand past v31
 5     ERR_VL        vl above VLMAX = LMUL x VLEN / SEW
 6     ERR_TAG       the issue tag is not the expected one
 7     ERR_NONSPEC   a non-speculative issue while an older instruction is
@@ -114,7 +115,8 @@ code  name          cause
 9     ERR_NOTAG     a request for a tag that is not in flight
 10    ERR_OPERAND   a request for an operand or destination that was not
                     declared, or a port that does not match its cross-lane
-                    flag
+                    flag, or an issue with nf above 1 that declares both
+                    the destination and vs3, or vs3 cross-lane
 11    ERR_RANGE     a group or element outside the body range, or a read
                     of an operand already read to its end
 12    ERR_ORDER     a read that is not the operand's next group, or a
@@ -162,6 +164,8 @@ s_iss_vd_en            in        1          destination declared
 s_iss_vd_reg           in        REG_W      destination base register
 s_iss_vd_eew           in        3          destination EEW code
 s_iss_vd_elem0         in        1          destination is element 0 only
+s_iss_nf               in        3          fields of a segment operand,
+                                            nf - 1
 =====================  ========  =========  ================================
 
 ``s_iss_ready`` is high when the slot of the expected tag is free, no
@@ -171,8 +175,10 @@ a speculative request with a destination, every undo sub-log has at least
 RES_BOUND(EMUL) free entries. RES_BOUND(EMUL) is the largest number of groups
 that a whole destination register group of that EMUL maps to one sub-log, over
 every base register, capped at the sub-log depth. The ready depends on the
-request only through the speculative flag, the destination and its EMUL,
-and an illegal vtype or EEW code takes the largest bound. The free entries
+request only through the speculative flag, the destination, its EMUL and
+``s_iss_nf``, and an illegal vtype or EEW code takes the largest bound.
+The bound of a segment destination is given under segment operands. The
+free entries
 are counted from registered state, so an entry freed by a commit can take
 until the third cycle after the commit handshake to show in the ready. An issue without error reserves, per sub-log, the exact
 count of the destination's body groups there. An issue handshake always consumes the expected tag,
@@ -403,11 +409,106 @@ mask layout. It is empty when vstart is at or above vl.
   because vmv.s.x and the reductions name element 0 and do nothing only when
   vstart is at or above vl.
 
+Segment operands
+~~~~~~~~~~~~~~~~
+
+A segment load or store of nf fields (1 to 8) is issued with
+``s_iss_nf`` = nf - 1. The field count applies to the destination when
+``s_iss_vd_en`` is set and to vs3 when it is declared, and never to vs1,
+vs2 or the mask. When neither is declared it is ignored, and with nf = 1
+every rule below reduces to the ordinary one. In this section M = max(1,
+EMUL) is the number of registers of one field, with EMUL = 1 for an EEW 1 or
+element-0 operand, and GPF = M x WPR is the number of groups of one field.
+
+Layout and numbering:
+
+- Field f, for f from 0 to nf - 1, is the register group based at
+  R + f x M, where R is the operand's base register.
+- Group g of field f has the index J = f x GPF + g on the ports
+  (``s_rd_group``, ``s_wr_group``, ``s_ld_group``) and in the acceptance
+  reports. Because the fields are contiguous, group J is still group
+  J mod WPR of register R + J / WPR, and J stays below NGRP.
+- Element e of field f is in group f x GPF + floor(e x EEW / DLEN), and
+  the byte rules of the writes section apply to g = J mod GPF: byte k of
+  group J holds element (g x DBYTES + k) / (EEW / 8) of its field.
+
+Bodies and closed groups:
+
+- Every field has the operand's ordinary body range [lo, hi) of the body
+  ranges section, so the body of the operand is every J = f x GPF + g with
+  f below nf and lo <= g < hi. The body is empty when the ordinary range is.
+- The span of a non-empty segment body is [lo, (nf - 1) x GPF + hi). The
+  groups of the span that lie between the fields' bodies are closed at
+  issue, like every group outside the body. A write or load return to such a
+  group is ERR_CLOSED, and one outside the span is ERR_RANGE.
+- A segment destination is complete when the body groups of every field are
+  closed, and it is open while any of them is not.
+
+Reads of a segment vs3 go segment-first, g outer and f inner: (lo, 0),
+(lo, 1) up to (lo, nf - 1), then (lo + 1, 0), and so on, each body group
+once. The group after J = f x GPF + g is J + GPF when f is below nf - 1, and
+g + 1 (field 0) when f = nf - 1. The operand is read to its end after group
+(nf - 1) x GPF + hi - 1. A read of any other group is refused with ERR_ORDER
+when it lies in the span, and with ERR_RANGE when it lies outside the span or
+the operand is read to its end.
+
+Hazards:
+
+- RAW and WAW apply group by group to every register of every field, as for
+  any operand. A read of group J waits for every older writer of the bytes of
+  J to close that group, and a write of J waits for every older writer of J.
+- WAR against a segment vs3 is kept for the operand as a whole rather than per
+  field. A write or load return of a younger instruction to group J of the
+  operand's registers (J counted from its base R) waits while the operand is
+  not read to its end and gn <= J < (nf - 1) x GPF + hi, where gn is g of
+  the operand's next group. This covers every group still to be read, and
+  also holds groups of fields 1 and up below gn that were already read.
+- A segment vs3 declared cross-lane is refused (ERR_OPERAND), so the
+  cross-lane rules never meet a segment operand. A cross-lane read of
+  registers that an older segment destination writes has RAW on every group
+  it reads, as for any destination.
+
+Undo reservations:
+
+- The exact reservation of a speculative issue counts, per sub-log, the body
+  groups of every field. ERR_UNDO is raised when that count exceeds a
+  sub-log's depth in any sub-log.
+- For a speculative destination with nf above 1, ``s_iss_ready`` needs
+  RES_SPAN(S) free entries in every sub-log, with S = nf x M. RES_SPAN(S) is
+  the largest number of groups that S consecutive whole registers vb to
+  v(b + S - 1) map to one sub-log, over every b from 0 to 32 - S, capped at
+  the sub-log depth. An illegal vtype or EEW code, an EMUL above 8 or an S
+  above 8 takes RES_SPAN(8). An EMUL below 1/8 counts as M = 1.
+
+A fault of T at element i keeps the bytes of elements below i in every field
+of T's destination and restores the bytes of elements at or above i in every
+field. Let gi be the group of a field that holds element i and the byte
+offset of i inside it as in the kill and fault section. T's pending writes
+and transfer-buffer returns to a group J with g = J mod GPF are dropped when
+g > gi, trimmed to the bytes below the offset when g = gi, and kept when
+g < gi. T's undo entries of groups with g < gi are freed at once. The load
+unit raises the fault only after every group holding elements below i, in
+every field, is closed.
+
+An issue with nf above 1 is refused, with the lowest code that applies, when:
+
+- nf x M of an operand that nf applies to is above 8 (ERR_EMUL);
+- that operand's base is not a multiple of its EMUL (ERR_ALIGN, as for any
+  ordinary operand);
+- its last field runs past v31, that is R + nf x M is above 32, for an
+  element-0 or EEW 1 operand too (ERR_ALIGN);
+- both the destination and vs3 are declared (ERR_OPERAND);
+- vs3 is declared cross-lane (ERR_OPERAND).
+
+ERR_OPERAND ranks after the other issue codes, so ERR_UNDO is reported
+before it.
+
 Reads
 ~~~~~
 
 Each operand is read in increasing group order, each group of its body range
-once, through any read port. A read of group J by instruction T returns, byte
+once, through any read port. A segment vs3 follows its own order, given
+above. A read of group J by instruction T returns, byte
 for byte, the value that program order gives: every byte written by an older
 instruction and none written by a younger one. The block waits until that
 value is there:
@@ -501,8 +602,10 @@ element i must be below T's vl, and for an EEW 1 destination a multiple of 8,
 or the fault is ERR_KILL. It rolls back every younger instruction and T's bytes of
 elements at or above i, at T's destination EEW. T's elements below i become
 permanent. T's pending writes to groups above the one holding element i are
-dropped, and those to that group are trimmed to elements below i. The load unit raises a fault only after every group holding
-elements below i is closed, and sends nothing of T after it.
+dropped, and those to that group are trimmed to elements below i. The load
+unit raises a fault only after every group holding elements below i is
+closed, and sends nothing of T after it. A segment destination applies the
+rule to each field, as given under segment operands.
 
 Rollback done (``m_rb_valid``) reports T, the fault flag and vstart (i for a
 fault, 0 for a kill). The issuer continues with tag T, and ``s_iss_ready``

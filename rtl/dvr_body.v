@@ -20,11 +20,15 @@ module dvr_body #(
     elem0,
     is_dest,
     base_reg,
+    fields,
     err_sew,
     err_emul,
     err_align,
     body_lo,
-    body_hi
+    body_hi,
+    field_step,
+    field_mask,
+    span_hi
 );
   `include "dvr_defs.vh"
 
@@ -36,11 +40,15 @@ module dvr_body #(
   input elem0;
   input is_dest;
   input [REG_W-1:0] base_reg;
+  input [NF_W-1:0] fields;  // nf - 1
   output err_sew;
   output err_emul;
   output err_align;
   output [GRP_W:0] body_lo;
   output [GRP_W:0] body_hi;
+  output [GRP_W:0] field_step;  // groups of one field
+  output [GRP_W-1:0] field_mask;  // J to the group of its field
+  output [GRP_W:0] span_hi;  // end of the last field's body
 
   // CONSTANTS
   localparam integer LOG_DLEN = $clog2(DLEN);
@@ -60,6 +68,10 @@ module dvr_body #(
   localparam [SPAN_W-1:0] SPAN_LIMIT = NREGS[SPAN_W-1:0];
   localparam [VL_W-1:0] GROUP_LIMIT = NGRP[VL_W-1:0];
   localparam [GRP_W:0] GROUP_TOP = NGRP[GRP_W:0];
+  localparam [SPAN_W-1:0] FIELD_LIMIT = NFIELD[SPAN_W-1:0];
+  localparam [GRP_W:0] REG_GROUPS = WPR[GRP_W:0];
+  localparam integer SPAN_SUM_W = GRP_W + NF_W + 1;
+  localparam [SPAN_SUM_W-1:0] SPAN_LIMIT_J = NGRP[SPAN_SUM_W-1:0];
 
   // EEW CLASSES
   wire eew_element = ~eew[2];
@@ -76,30 +88,39 @@ module dvr_body #(
   wire signed [LOG_W-1:0] emul_log = lmul_log + eew_log - sew_log;
   wire emul_low = (emul_log < -5'sd3);
   wire emul_high = (emul_log > 5'sd3);
+  wire emul_bad = ordinary & (emul_low | emul_high);
 
-  assign err_emul = ordinary & (emul_low | emul_high);
 
   // ALIGNMENT
+  // Every field takes max(1, EMUL) registers, and the mask layout and
+  // element 0 take one.
   reg [SPAN_W-1:0] emul_regs;
   reg [SPAN_W-1:0] base_wide;
+  reg [SPAN_W-1:0] span_regs;
   reg [SPAN_W-1:0] base_end;
 
   always @* begin
-    case (emul_log)
-      5'sd1:   emul_regs = 'd2;
-      5'sd2:   emul_regs = 'd4;
-      5'sd3:   emul_regs = 'd8;
-      default: emul_regs = 'd1;
-    endcase
+    emul_regs = 'd1;
+    if (ordinary) begin
+      case (emul_log)
+        5'sd1:   emul_regs = 'd2;
+        5'sd2:   emul_regs = 'd4;
+        5'sd3:   emul_regs = 'd8;
+        default: emul_regs = 'd1;
+      endcase
+    end
     base_wide = {SPAN_W{1'b0}};
     base_wide[REG_W-1:0] = base_reg;
-    base_end = base_wide + emul_regs;
+    span_regs = emul_regs * ({{(SPAN_W - NF_W) {1'b0}}, fields} + 1'b1);
+    base_end = base_wide + span_regs;
   end
 
   wire misaligned = |(base_wide & (emul_regs - 1'b1));
   wire past_end = (base_end > SPAN_LIMIT);
+  wire span_over = (span_regs > FIELD_LIMIT);
 
-  assign err_align = ordinary & ~emul_low & ~emul_high & (misaligned | past_end);
+  assign err_emul  = emul_bad | span_over;
+  assign err_align = ~emul_bad & (misaligned | past_end);
 
   // BODY RANGE
   reg [SHIFT_W-1:0] shift;
@@ -132,5 +153,22 @@ module dvr_body #(
 
   assign body_lo = lo_next;
   assign body_hi = hi_next;
+
+  // FIELDS
+  // One field keeps the whole index, so nf = 1 is the ordinary operand.
+  reg [GRP_W:0] step;
+  reg [SPAN_SUM_W-1:0] span_full;
+
+  always @* begin
+    step = REG_GROUPS * emul_regs[3:0];
+    span_full = {{NF_W{1'b0}}, hi_next};
+    if (lo_next < hi_next) begin
+      span_full = span_full + fields * step;
+    end
+  end
+
+  assign field_step = step;
+  assign field_mask = (fields == {NF_W{1'b0}}) ? {GRP_W{1'b1}} : step[GRP_W-1:0] - 1'b1;
+  assign span_hi = (span_full > SPAN_LIMIT_J) ? GROUP_TOP : span_full[GRP_W:0];
 
 endmodule

@@ -29,6 +29,10 @@ localparam integer SUB_DEPTH = UNDO_DEPTH / NSUB;
 localparam integer UNDO_CNT_W = ((GRP_W > $clog2(SUB_DEPTH)) ? GRP_W : $clog2(SUB_DEPTH)) + 1;
 localparam integer XL_REQS = 2;  // cross-lane bank requesters in every lane
 
+// SEGMENTS
+localparam integer NF_W = 3;  // field count less one
+localparam integer NFIELD = 8;  // most fields, and most registers of a segment operand
+
 // OPERAND SELECT
 localparam [1:0] OPND_VS1 = 2'd0;
 localparam [1:0] OPND_VS2 = 2'd1;

@@ -18,7 +18,7 @@ module tb #(
   localparam int VL_W = $clog2(VLEN) + 1;
   localparam int VL_MAX_CODE = (1 << VL_W) - 1;
   localparam int NPOINT = 8;
-  localparam int WATCHDOG = 4 * 7 * 8 * 4 * (NREGS + NPOINT * NPOINT) + 100;
+  localparam int WATCHDOG = 4 * 7 * 8 * 4 * (2 * NREGS + NPOINT * NPOINT) + 100;
 
   logic clk = 1'b0;
   logic [2:0] vsew;
@@ -29,17 +29,23 @@ module tb #(
   logic elem0;
   logic is_dest;
   logic [REG_W-1:0] base_reg;
+  logic [2:0] fields;
   logic err_sew;
   logic err_emul;
   logic err_align;
   logic [GRP_W:0] body_lo;
   logic [GRP_W:0] body_hi;
+  logic [GRP_W:0] field_step;
+  logic [GRP_W-1:0] field_mask;
+  logic [GRP_W:0] span_hi;
 
   int errors = 0;
   int checks = 0;
   int nonempty = 0;
   int clamped = 0;
   int align_hits = 0;
+  int segment_hits = 0;
+  int span_hits = 0;
 
   always #5 clk = ~clk;
 
@@ -61,11 +67,15 @@ module tb #(
       .elem0(elem0),
       .is_dest(is_dest),
       .base_reg(base_reg),
+      .fields(fields),
       .err_sew(err_sew),
       .err_emul(err_emul),
       .err_align(err_align),
       .body_lo(body_lo),
-      .body_hi(body_hi)
+      .body_hi(body_hi),
+      .field_step(field_step),
+      .field_mask(field_mask),
+      .span_hi(span_hi)
   );
 
   // REFERENCE
@@ -89,11 +99,14 @@ module tb #(
     bit err_align;
     int lo;
     int hi;
+    int step;
+    int mask;
+    int span;
   } result_t;
 
   function automatic result_t reference(input int sew_code, input int lmul_code, input int vl_v,
                                         input int vstart_v, input int eew_code, input bit elem0_v,
-                                        input bit dest_v, input int base);
+                                        input bit dest_v, input int base, input int nf);
     result_t res;
     int sew = 8 << sew_code;
     int lmul8 = lmul_eighths(lmul_code);
@@ -102,11 +115,15 @@ module tb #(
     int eew_bits = mask ? 1 : (reserved ? 0 : (8 << eew_code));
     bit ordinary = !elem0_v && !reserved && !mask;
     int emul_regs;
+    bit emul_bad;
     res.err_sew = reserved || (eew_bits > ELEN);
-    res.err_emul = ordinary && ((lmul8 * eew_bits < sew) || (lmul8 * eew_bits > 64 * sew));
-    emul_regs = (lmul8 * eew_bits > 8 * sew) ? lmul8 * eew_bits / (8 * sew) : 1;
-    res.err_align = ordinary && !res.err_emul &&
-        ((base % emul_regs != 0) || (base + emul_regs > NREGS));
+    emul_bad = ordinary && ((lmul8 * eew_bits < sew) || (lmul8 * eew_bits > 64 * sew));
+    // A field of the mask layout, element 0 or a bad EMUL takes one register.
+    emul_regs = (ordinary && !emul_bad && lmul8 * eew_bits > 8 * sew) ?
+        lmul8 * eew_bits / (8 * sew) : 1;
+    res.err_emul = emul_bad || (nf * emul_regs > 8);
+    res.err_align = !emul_bad &&
+        ((base % emul_regs != 0) || (base + nf * emul_regs > NREGS));
     res.lo = 0;
     res.hi = 0;
     if (elem0_v) begin
@@ -117,6 +134,11 @@ module tb #(
       if (res.lo > NGRP) res.lo = NGRP;
       if (res.hi > NGRP) res.hi = NGRP;
     end
+    res.step = emul_regs * WPR;
+    res.mask = (nf == 1) ? NGRP - 1 : res.step - 1;
+    res.span = res.hi;
+    if (res.lo < res.hi) res.span = (nf - 1) * res.step + res.hi;
+    if (res.span > NGRP) res.span = NGRP;
     return res;
   endfunction
 
@@ -128,7 +150,8 @@ module tb #(
   end
 
   task automatic apply(input int sew_code, input int lmul_code, input int vl_v, input int vstart_v,
-                       input int eew_code, input bit elem0_v, input bit dest_v, input int base);
+                       input int eew_code, input bit elem0_v, input bit dest_v, input int base,
+                       input int nf = 1);
     result_t exp;
     vsew = 3'(sew_code);
     vlmul = 3'(lmul_code);
@@ -138,22 +161,27 @@ module tb #(
     elem0 = elem0_v;
     is_dest = dest_v;
     base_reg = REG_W'(base);
+    fields = 3'(nf - 1);
     #1;
-    exp = reference(sew_code, lmul_code, vl_v, vstart_v, eew_code, elem0_v, dest_v, base);
+    exp = reference(sew_code, lmul_code, vl_v, vstart_v, eew_code, elem0_v, dest_v, base, nf);
     checks++;
     if (exp.lo < exp.hi) nonempty++;
     if (exp.hi == NGRP && !elem0_v && eew_code < 4 && (vl_v * (8 << eew_code)) > NGRP * DLEN)
       clamped++;
     if (exp.err_align) align_hits++;
+    if (nf > 1 && !exp.err_emul && !exp.err_align && exp.lo < exp.hi) segment_hits++;
+    if (nf > 1 && (exp.err_emul || exp.err_align)) span_hits++;
     if (err_sew !== exp.err_sew || err_emul !== exp.err_emul || err_align !== exp.err_align ||
-        int'(body_lo) != exp.lo || int'(body_hi) != exp.hi) begin
+        int'(body_lo) != exp.lo || int'(body_hi) != exp.hi || int'(field_step) != exp.step ||
+        int'(field_mask) != exp.mask || int'(span_hi) != exp.span) begin
       errors++;
       if (errors <= 20) begin
-        $error("vsew %0d vlmul %0d vl %0d vstart %0d eew %0d elem0 %0d dest %0d v%0d: %s",
-               sew_code, lmul_code, vl_v, vstart_v, eew_code, elem0_v, dest_v, base,
-               $sformatf("got %b%b%b [%0d,%0d) expected %b%b%b [%0d,%0d)", err_sew, err_emul,
-                         err_align, body_lo, body_hi, exp.err_sew, exp.err_emul, exp.err_align,
-                         exp.lo, exp.hi));
+        $error("vsew %0d vlmul %0d vl %0d vstart %0d eew %0d elem0 %0d dest %0d v%0d nf %0d: %s",
+               sew_code, lmul_code, vl_v, vstart_v, eew_code, elem0_v, dest_v, base, nf,
+               $sformatf("got %b%b%b [%0d,%0d) %0d %0d %0d expected %b%b%b [%0d,%0d) %0d %0d %0d",
+                         err_sew, err_emul, err_align, body_lo, body_hi, field_step, field_mask,
+                         span_hi, exp.err_sew, exp.err_emul, exp.err_align, exp.lo, exp.hi,
+                         exp.step, exp.mask, exp.span));
       end
     end
     @(posedge clk);
@@ -180,6 +208,7 @@ module tb #(
             // ALIGNMENT, EVERY BASE
             for (int r = 0; r < NREGS; r++) begin
               apply(s, l, clip($urandom_range(vlmax)), 0, e, k[0], k[1], r);
+              apply(s, l, clip($urandom_range(vlmax)), 0, e, k[0], k[1], r, $urandom_range(8, 2));
             end
 
             // VL AND VSTART CORNERS
@@ -214,9 +243,9 @@ module tb #(
       end
     end
 
-    $display("checks %0d, non-empty %0d, clamped %0d, misaligned %0d", checks, nonempty, clamped,
-             align_hits);
-    if (nonempty == 0 || clamped == 0 || align_hits == 0) begin
+    $display("checks %0d, non-empty %0d, clamped %0d, misaligned %0d, segments %0d, %s %0d",
+             checks, nonempty, clamped, align_hits, segment_hits, "segments refused", span_hits);
+    if (nonempty == 0 || clamped == 0 || align_hits == 0 || segment_hits == 0 || span_hits == 0) begin
       $error("corner cases not reached");
       errors++;
     end

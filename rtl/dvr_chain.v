@@ -33,6 +33,7 @@ module dvr_chain #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_nf,
     s_cmt_valid,
     s_cmt_tag,
     s_kill_valid,
@@ -128,6 +129,7 @@ module dvr_chain #(
     kill_set,
     kill_group,
     kill_be,
+    kill_mask,
     reserve_ask,
     reserve_take,
     reserve_tag,
@@ -178,6 +180,7 @@ module dvr_chain #(
   input [REG_W-1:0] s_iss_vd_reg;
   input [2:0] s_iss_vd_eew;
   input s_iss_vd_elem0;
+  input [NF_W-1:0] s_iss_nf;
 
   // COMMIT, KILL AND ROLLBACK
   input s_cmt_valid;
@@ -289,6 +292,7 @@ module dvr_chain #(
   output [NSLOT-1:0] kill_set;
   output [GRP_W-1:0] kill_group;
   output [DBYTES-1:0] kill_be;
+  output [GRP_W-1:0] kill_mask;
   output reserve_ask;
   output reserve_take;
   output [TAG_W-1:0] reserve_tag;
@@ -330,6 +334,7 @@ module dvr_chain #(
   wire [NSLOT*PTR_W-1:0] vd_hi_reg;
   wire [NSLOT*BYTE_W-1:0] vd_byte_lo_reg;  // body bytes [lo, hi) for byte enables
   wire [NSLOT*BYTE_W-1:0] vd_byte_hi_reg;
+  wire [NSLOT*GRP_W-1:0] vd_mask_reg;  // J to the group of its field
   wire [NSLOT*NGRP-1:0] closed_reg;
   wire [NSLOT*NGRP-1:0] ld_last_reg;  // closing load return taken
 
@@ -350,6 +355,9 @@ module dvr_chain #(
   wire [NOPS*3-1:0] op_eew_reg;
   wire [NOPS*EMUL_W-1:0] op_emul_reg;
   wire [NOPS*FRAC_W-1:0] op_frac_reg;
+  wire [NOPS*PTR_W-1:0] op_war_ptr;  // lowest group held against younger writers
+  wire [NSLOT-1:0] seg_on;  // vs3 has more than one field
+  wire [NSLOT*GRP_W-1:0] seg_after;  // vs3 group two reads ahead
 
   // Operands that hold younger writers of their groups. A cross-lane
   // operand spans its whole register group with the pointer at 0.
@@ -403,8 +411,7 @@ module dvr_chain #(
       reads_done[s] = 1'b1;
     end
     for (i = 0; i < NOPS; i = i + 1) begin
-      if ((op_en_reg[i] && (op_ptr_reg[i*PTR_W+:PTR_W] < op_hi_reg[i*PTR_W+:PTR_W])) ||
-          op_hold_reg[i]) begin
+      if ((op_en_reg[i] && !op_end_reg[i]) || op_hold_reg[i]) begin
         reads_done[i/NOPND] = 1'b0;
       end
     end
@@ -420,6 +427,7 @@ module dvr_chain #(
   wire iss_err_undo;
   wire [PTR_W-1:0] iss_vd_lo;
   wire [PTR_W-1:0] iss_vd_hi;
+  wire [NGRP-1:0] iss_vd_body;
   wire [NSRC_ISS*WORD_W-1:0] iss_word;
 
   // READ LOOKUP
@@ -442,6 +450,8 @@ module dvr_chain #(
       wire [PTR_W-1:0] lo = op_lo_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
+      wire at_end = op_end_reg[op];
+      wire [GRP_W-1:0] after;
       wire ready = (op_ready_reg[op] | op_end_reg[op]) & ~drain_hold[tag];
       reg [ERR_W-1:0] code;
       reg [ERR_W-1:0] late_code;
@@ -455,7 +465,7 @@ module dvr_chain #(
           code = ERR_NONE;
         end
 
-        if ((group_wide < lo) || (group_wide >= hi) || (ptr >= hi)) begin
+        if ((group_wide < lo) || (group_wide >= hi) || at_end) begin
           late_code = ERR_RANGE;
         end else if (group_wide != ptr) begin
           late_code = ERR_ORDER;
@@ -475,11 +485,15 @@ module dvr_chain #(
           .NREGS(NREGS)
       ) u_after (
           .base_reg(op_base_reg[op*REG_W+:REG_W]),
-          .group(group + GRP_TWO),
+          .group(after),
           .word(rd_after_word[gp*WORD_W+:WORD_W]),
           .bank(rd_after_bank[gp*BANK_W+:BANK_W]),
           .row(rd_after_row[gp*ROW_W+:ROW_W])
       );
+
+      // A segment operand's next groups run across its fields.
+      assign after = ((rd_opnd[gp*OPND_W+:OPND_W] == OPND_VS3) && seg_on[tag]) ?
+          seg_after[tag*GRP_W+:GRP_W] : group + GRP_TWO;
 
       wire lookup = rst_n & rd_valid[gp];
 
@@ -661,10 +675,11 @@ module dvr_chain #(
           .vd_hi(vd_hi_reg),
           .vd_byte_lo(vd_byte_lo_reg),
           .vd_byte_hi(vd_byte_hi_reg),
+          .vd_mask(vd_mask_reg),
           .closed(closed_reg),
           .op_war(op_war),
           .op_base(op_base_reg),
-          .op_ptr(op_ptr_reg),
+          .op_ptr(op_war_ptr),
           .op_hi(op_hi_reg),
           .oldest_valid(oldest_valid_reg),
           .oldest_tag(oldest_tag_reg),
@@ -764,7 +779,7 @@ module dvr_chain #(
       .eew(vd_eew_reg[ld_tag*3+:3]),
       .byte_lo(vd_byte_lo_reg[ld_tag*BYTE_W+:BYTE_W]),
       .byte_hi(vd_byte_hi_reg[ld_tag*BYTE_W+:BYTE_W]),
-      .group(ld_group),
+      .group(ld_group & vd_mask_reg[ld_tag*GRP_W+:GRP_W]),
       .elem_en(ld_elem_en),
       .be(ld_be)
   );
@@ -801,7 +816,7 @@ module dvr_chain #(
       .closed(closed_reg),
       .op_en(op_war),
       .op_base(op_base_reg),
-      .op_ptr(op_ptr_reg),
+      .op_ptr(op_war_ptr),
       .op_hi(op_hi_reg),
       .tb_word(tb_word),
       .tb_clear(tb_flag)
@@ -919,6 +934,7 @@ module dvr_chain #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_iss_nf(s_iss_nf),
       .expected_reg(expected_reg),
       .uncommitted(uncommitted),
       .iss_err_undo(iss_err_undo),
@@ -926,6 +942,7 @@ module dvr_chain #(
       .iss_ok(iss_ok),
       .iss_vd_lo(iss_vd_lo),
       .iss_vd_hi(iss_vd_hi),
+      .iss_vd_body(iss_vd_body),
       .iss_word(iss_word),
       .ready_issue(ready_issue),
       .rd_take_op(rd_take_op),
@@ -958,6 +975,7 @@ module dvr_chain #(
       .vd_hi_reg(vd_hi_reg),
       .vd_byte_lo_reg(vd_byte_lo_reg),
       .vd_byte_hi_reg(vd_byte_hi_reg),
+      .vd_mask_reg(vd_mask_reg),
       .closed_reg(closed_reg),
       .ld_last_reg(ld_last_reg),
       .op_en_reg(op_en_reg),
@@ -976,6 +994,9 @@ module dvr_chain #(
       .op_eew_reg(op_eew_reg),
       .op_emul_reg(op_emul_reg),
       .op_frac_reg(op_frac_reg),
+      .op_war_ptr(op_war_ptr),
+      .seg_on(seg_on),
+      .seg_after(seg_after),
       .closed_next(closed_next),
       .op_base_next(op_base_next),
       .op_emul_next(op_emul_next),
@@ -1138,8 +1159,8 @@ module dvr_chain #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
-      .iss_vd_lo(iss_vd_lo),
-      .iss_vd_hi(iss_vd_hi),
+      .s_iss_nf(s_iss_nf),
+      .iss_vd_body(iss_vd_body),
       .iss_ok(iss_ok),
       .iss_over(iss_err_undo),
       .s_cmt_valid(s_cmt_valid),
@@ -1165,6 +1186,7 @@ module dvr_chain #(
       .expected_reg(expected_reg),
       .older(older),
       .vd_eew_reg(vd_eew_reg),
+      .vd_mask_reg(vd_mask_reg),
       .wr_tag(wr_tag),
       .wr_group(wr_group),
       .wr_be(wr_be),
@@ -1186,6 +1208,7 @@ module dvr_chain #(
       .kill_set(kill_set),
       .kill_group(kill_group),
       .kill_be(kill_be),
+      .kill_mask(kill_mask),
       .reserve_ask(reserve_ask),
       .reserve_take(reserve_take),
       .reserve_tag(reserve_tag),

@@ -65,6 +65,7 @@ module dvr_lane #(
     kill_set,
     kill_group,
     kill_be,
+    kill_mask,
     reserve_ask,
     reserve_take,
     reserve_tag,
@@ -150,6 +151,7 @@ module dvr_lane #(
   input wire [NSLOT-1:0] kill_set;
   input wire [GRP_W-1:0] kill_group;
   input wire [LANE_BYTES-1:0] kill_be;
+  input wire [GRP_W-1:0] kill_mask;  // J to the group of its field
   input wire reserve_ask;
   input wire reserve_take;
   input wire [TAG_W-1:0] reserve_tag;
@@ -211,6 +213,7 @@ module dvr_lane #(
   reg [NSLOT-1:0] kill_set_reg;
   reg [GRP_W-1:0] kill_group_reg;
   reg [LANE_BYTES-1:0] kill_be_reg;
+  reg [GRP_W-1:0] kill_mask_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -228,6 +231,7 @@ module dvr_lane #(
     kill_tag_reg <= kill_tag;
     kill_group_reg <= kill_group;
     kill_be_reg <= kill_be;
+    kill_mask_reg <= kill_mask;
   end
 
   // READ ARBITER
@@ -329,6 +333,7 @@ module dvr_lane #(
       .kill_set(kill_set_reg),
       .kill_group(kill_group_reg),
       .kill_be(kill_be_reg),
+      .kill_mask(kill_mask_reg),
       .save_req(save_req),
       .save_tag(save_tag),
       .save_row(save_row),
@@ -370,6 +375,7 @@ module dvr_lane #(
       .kill_set(kill_set_reg),
       .kill_group(kill_group_reg),
       .kill_be(kill_be_reg),
+      .kill_mask(kill_mask_reg),
       .rb_busy(rb_busy),
       .rb_done(rb_done),
       .drain_busy(drain_busy),

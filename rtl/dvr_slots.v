@@ -32,6 +32,7 @@ module dvr_slots #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_nf,
     expected_reg,
     uncommitted,
     iss_err_undo,
@@ -39,6 +40,7 @@ module dvr_slots #(
     iss_ok,
     iss_vd_lo,
     iss_vd_hi,
+    iss_vd_body,
     iss_word,
     ready_issue,
     rd_take_op,
@@ -71,6 +73,7 @@ module dvr_slots #(
     vd_hi_reg,
     vd_byte_lo_reg,
     vd_byte_hi_reg,
+    vd_mask_reg,
     closed_reg,
     ld_last_reg,
     op_en_reg,
@@ -89,6 +92,9 @@ module dvr_slots #(
     op_eew_reg,
     op_emul_reg,
     op_frac_reg,
+    op_war_ptr,
+    seg_on,
+    seg_after,
     closed_next,
     op_base_next,
     op_emul_next,
@@ -109,6 +115,7 @@ module dvr_slots #(
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
   localparam [PTR_W-1:0] REG_GROUPS = WPR[PTR_W-1:0];
+  localparam integer SEG_OPND = 2;  // vs3, the only read operand with fields
 
   // CLOCK AND RESET
   input clk;
@@ -133,13 +140,15 @@ module dvr_slots #(
   input [REG_W-1:0] s_iss_vd_reg;
   input [2:0] s_iss_vd_eew;
   input s_iss_vd_elem0;
+  input [NF_W-1:0] s_iss_nf;
   input [TAG_W-1:0] expected_reg;
   input [NSLOT-1:0] uncommitted;
   input iss_err_undo;  // a sub-log cannot hold the destination
   output [ERR_W-1:0] iss_code;
   output iss_ok;
   output [PTR_W-1:0] iss_vd_lo;
-  output [PTR_W-1:0] iss_vd_hi;
+  output [PTR_W-1:0] iss_vd_hi;  // end of the span of every field
+  output [NGRP-1:0] iss_vd_body;
   output [NSRC_ISS*WORD_W-1:0] iss_word;  // map of every operand's first group
   input [NSRC_ISS-1:0] ready_issue;
 
@@ -180,6 +189,7 @@ module dvr_slots #(
   output [NSLOT*PTR_W-1:0] vd_hi_reg;
   output [NSLOT*BYTE_W-1:0] vd_byte_lo_reg;
   output [NSLOT*BYTE_W-1:0] vd_byte_hi_reg;
+  output [NSLOT*GRP_W-1:0] vd_mask_reg;
   output [NSLOT*NGRP-1:0] closed_reg;
   output [NSLOT*NGRP-1:0] ld_last_reg;
 
@@ -201,6 +211,11 @@ module dvr_slots #(
   output [NOPS*EMUL_W-1:0] op_emul_reg;
   output [NOPS*FRAC_W-1:0] op_frac_reg;
 
+  // SEGMENT READS
+  output [NOPS*PTR_W-1:0] op_war_ptr;  // lowest group still held against younger writers
+  output [NSLOT-1:0] seg_on;  // vs3 has more than one field
+  output [NSLOT*GRP_W-1:0] seg_after;  // vs3 group two reads ahead
+
   // NEXT CONTENTS, FOR THE CROSS-LANE LOOKUP
   output [NSLOT*NGRP-1:0] closed_next;
   output [NOPS*REG_W-1:0] op_base_next;
@@ -215,6 +230,7 @@ module dvr_slots #(
   reg [NSLOT*PTR_W-1:0] vd_hi_reg;
   reg [NSLOT*BYTE_W-1:0] vd_byte_lo_reg;  // body bytes [lo, hi) for byte enables
   reg [NSLOT*BYTE_W-1:0] vd_byte_hi_reg;
+  reg [NSLOT*GRP_W-1:0] vd_mask_reg;  // J to the group of its field
   reg [NSLOT*NGRP-1:0] closed_reg;
   reg [NSLOT*NGRP-1:0] ld_last_reg;  // closing load return taken
 
@@ -237,6 +253,13 @@ module dvr_slots #(
   reg [NOPS*3-1:0] op_eew_reg;
   reg [NOPS*EMUL_W-1:0] op_emul_reg;
   reg [NOPS*FRAC_W-1:0] op_frac_reg;
+
+  // VS3 FIELDS, INDEX TAG
+  reg [NSLOT*NF_W-1:0] seg_last_reg;  // nf - 1
+  reg [NSLOT*NF_W-1:0] seg_field_reg;  // field of the next group
+  reg [NSLOT*PTR_W-1:0] seg_group_reg;  // its group inside the field
+  reg [NSLOT*PTR_W-1:0] seg_step_reg;  // groups of one field
+  reg [NSLOT*PTR_W-1:0] seg_war_reg;
 
   genvar go;
 
@@ -287,6 +310,12 @@ module dvr_slots #(
   wire [NBODY-1:0] body_err_align;
   wire [NBODY*PTR_W-1:0] body_lo;
   wire [NBODY*PTR_W-1:0] body_hi;
+  wire [NBODY*PTR_W-1:0] body_step;
+  // Only the destination's field mask is kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NBODY*GRP_W-1:0] body_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NBODY*PTR_W-1:0] body_span;
 
   generate
     for (go = 0; go < NBODY; go = go + 1) begin : g_body
@@ -308,11 +337,15 @@ module dvr_slots #(
           .elem0(body_elem0[go]),
           .is_dest(go == NSRC_ISS),
           .base_reg(body_reg[go*REG_W+:REG_W]),
+          .fields((go == NSRC_ISS || go == SEG_OPND) ? s_iss_nf : {NF_W{1'b0}}),
           .err_sew(body_err_sew[go]),
           .err_emul(body_err_emul[go]),
           .err_align(body_err_align[go]),
           .body_lo(body_lo[go*PTR_W+:PTR_W]),
-          .body_hi(body_hi[go*PTR_W+:PTR_W])
+          .body_hi(body_hi[go*PTR_W+:PTR_W]),
+          .field_step(body_step[go*PTR_W+:PTR_W]),
+          .field_mask(body_mask[go*GRP_W+:GRP_W]),
+          .span_hi(body_span[go*PTR_W+:PTR_W])
       );
     end
   endgenerate
@@ -328,6 +361,9 @@ module dvr_slots #(
   wire iss_err_vl = (s_iss_vl > vlmax);
   wire iss_err_tag = (s_iss_tag != expected_reg);
   wire iss_err_nonspec = ~s_iss_spec & |uncommitted;
+  wire iss_segment = (s_iss_nf != {NF_W{1'b0}});
+  wire iss_err_operand = iss_segment & s_iss_src_en[SEG_OPND] &
+      (s_iss_vd_en | s_iss_src_xlane[SEG_OPND]);
   reg [ERR_W-1:0] iss_code;
 
   always @* begin
@@ -347,6 +383,8 @@ module dvr_slots #(
       iss_code = ERR_NONSPEC;
     end else if (iss_err_undo) begin
       iss_code = ERR_UNDO;
+    end else if (iss_err_operand) begin
+      iss_code = ERR_OPERAND;
     end else begin
       iss_code = ERR_NONE;
     end
@@ -358,22 +396,32 @@ module dvr_slots #(
   // A refused instruction keeps no operands and no destination, so it is
   // complete at issue.
   wire [PTR_W-1:0] iss_vd_lo = body_lo[NSRC_ISS*PTR_W+:PTR_W];
-  wire [PTR_W-1:0] iss_vd_hi = body_hi[NSRC_ISS*PTR_W+:PTR_W];
+  wire [PTR_W-1:0] iss_vd_hi = body_span[NSRC_ISS*PTR_W+:PTR_W];
+  wire [PTR_W-1:0] iss_vd_field_hi = body_hi[NSRC_ISS*PTR_W+:PTR_W];
+  wire [GRP_W-1:0] iss_vd_mask = body_mask[NSRC_ISS*GRP_W+:GRP_W];
   wire [NSRC_ISS-1:0] iss_op_xlane = {1'b0, s_iss_src_xlane};
   wire [NSRC_ISS-1:0] iss_op_live = body_declared[NSRC_ISS-1:0] & {NSRC_ISS{iss_ok}};
   wire [NSRC_ISS-1:0] iss_op_en = iss_op_live & ~iss_op_xlane;
   wire [NSRC_ISS-1:0] iss_op_hold = iss_op_live & iss_op_xlane;
+  reg [NGRP-1:0] iss_vd_body;
   reg [NGRP-1:0] iss_closed;
   reg [BYTE_W-1:0] iss_byte_lo;
   reg [BYTE_W-1:0] iss_byte_hi;
   reg [BYTE_W-1:0] iss_vl_wide;
   reg [BYTE_W-1:0] iss_vstart_wide;
 
-  always @* begin : p_iss_slot
-    integer g;
-    for (g = 0; g < NGRP; g = g + 1) begin
-      iss_closed[g] = ~(iss_ok & s_iss_vd_en & (g >= iss_vd_lo) & (g < iss_vd_hi));
+  always @* begin : p_iss_body
+    integer j;
+    reg [GRP_W-1:0] field_group;
+    for (j = 0; j < NGRP; j = j + 1) begin
+      field_group = j[GRP_W-1:0] & iss_vd_mask;
+      iss_vd_body[j] = ({1'b0, field_group} >= iss_vd_lo) &
+          ({1'b0, field_group} < iss_vd_field_hi) & (j < iss_vd_hi);
     end
+  end
+
+  always @* begin : p_iss_slot
+    iss_closed = ~({NGRP{iss_ok & s_iss_vd_en}} & iss_vd_body);
 
     iss_vl_wide = {BYTE_W{1'b0}};
     iss_vl_wide[VL_W-1:0] = s_iss_vl;
@@ -408,7 +456,14 @@ module dvr_slots #(
   generate
     for (go = 0; go < NSRC_ISS; go = go + 1) begin : g_iss_map
       wire [GRP_W-1:0] first = body_lo[go*PTR_W+:GRP_W];
-      wire [GRP_W-1:0] second = first + {{(GRP_W - 1) {1'b0}}, 1'b1};
+      wire [GRP_W-1:0] second;
+
+      // The second read of a segment operand is the same group of field 1.
+      if (go == SEG_OPND) begin : g_field
+        assign second = first + (iss_segment ? body_step[go*PTR_W+:GRP_W] : {{(GRP_W - 1) {1'b0}}, 1'b1});
+      end else begin : g_plain
+        assign second = first + {{(GRP_W - 1) {1'b0}}, 1'b1};
+      end
 
       dvr_map #(
           .VLEN(VLEN),
@@ -482,6 +537,7 @@ module dvr_slots #(
   reg [NSLOT*PTR_W-1:0] vd_hi_next;
   reg [NSLOT*BYTE_W-1:0] vd_byte_lo_next;
   reg [NSLOT*BYTE_W-1:0] vd_byte_hi_next;
+  reg [NSLOT*GRP_W-1:0] vd_mask_next;
   reg [NSLOT*NGRP-1:0] closed_next;
   reg [NSLOT*NGRP-1:0] ld_last_next;
   reg [NOPS-1:0] op_en_next;
@@ -502,16 +558,72 @@ module dvr_slots #(
   reg [NOPS*3-1:0] op_eew_next;
   reg [NOPS*EMUL_W-1:0] op_emul_next;
   reg [NOPS*FRAC_W-1:0] op_frac_next;
+  reg [NSLOT*NF_W-1:0] seg_last_next;
+  reg [NSLOT*NF_W-1:0] seg_field_next;
+  reg [NSLOT*PTR_W-1:0] seg_group_next;
+  reg [NSLOT*PTR_W-1:0] seg_step_next;
+  reg [NSLOT*PTR_W-1:0] seg_war_next;
+
+  // SEGMENT ORDER
+  // Fields go inner: the group after field f is the same group of field
+  // f + 1, and after the last field the next group of field 0.
+  reg [NSLOT-1:0] seg_on;
+  reg [NSLOT-1:0] seg_wrap;  // the next group is in the last field
+  reg [NSLOT*GRP_W-1:0] seg_after;
+  reg [NOPS*PTR_W-1:0] op_war_ptr;
+
+  always @* begin : p_order
+    integer t;
+    integer i;
+    reg [NF_W-1:0] last;
+    reg [NF_W-1:0] field;
+    reg [PTR_W-1:0] ptr;
+    reg [PTR_W-1:0] group;
+    reg [PTR_W-1:0] step;
+    // The top bit is past NGRP, reached only after the last read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [PTR_W-1:0] after;
+    /* verilator lint_on UNUSEDSIGNAL */
+    for (t = 0; t < NSLOT; t = t + 1) begin
+      last = seg_last_reg[t*NF_W+:NF_W];
+      field = seg_field_reg[t*NF_W+:NF_W];
+      ptr = op_ptr_reg[(t*NOPND+SEG_OPND)*PTR_W+:PTR_W];
+      group = seg_group_reg[t*PTR_W+:PTR_W];
+      step = seg_step_reg[t*PTR_W+:PTR_W];
+      seg_on[t] = (last != {NF_W{1'b0}});
+      seg_wrap[t] = (field == last);
+      if (field == last) begin
+        after = group + PTR_ONE + step;
+      end else if (field + 1'b1 == last) begin
+        after = group + PTR_ONE;
+      end else begin
+        after = ptr + (step << 1);
+      end
+      seg_after[t*GRP_W+:GRP_W] = after[GRP_W-1:0];
+    end
+    for (i = 0; i < NOPS; i = i + 1) begin
+      if (i % NOPND == SEG_OPND) begin
+        op_war_ptr[i*PTR_W+:PTR_W] = seg_war_reg[(i/NOPND)*PTR_W+:PTR_W];
+      end else begin
+        op_war_ptr[i*PTR_W+:PTR_W] = op_ptr_reg[i*PTR_W+:PTR_W];
+      end
+    end
+  end
 
   always @* begin : p_next
     integer p;
     integer e;
     integer o;
     integer i;
+    integer t;
+    reg [PTR_W-1:0] seg_group;
     reg [TAG_W-1:0] close_tag;
     reg [OPS_W-1:0] fill_op;
     reg [EMUL_W-1:0] iss_op_emul;
 
+    t = 0;
+    seg_group = {PTR_W{1'b0}};
+    close_tag = {TAG_W{1'b0}};
     fill_op = {OPS_W{1'b0}};
     iss_op_emul = {EMUL_W{1'b0}};
     vd_en_next = vd_en_reg;
@@ -521,6 +633,7 @@ module dvr_slots #(
     vd_hi_next = vd_hi_reg;
     vd_byte_lo_next = vd_byte_lo_reg;
     vd_byte_hi_next = vd_byte_hi_reg;
+    vd_mask_next = vd_mask_reg;
     closed_next = closed_reg;
     ld_last_next = ld_last_reg;
     op_en_next = op_en_reg;
@@ -541,11 +654,36 @@ module dvr_slots #(
     op_eew_next = op_eew_reg;
     op_emul_next = op_emul_reg;
     op_frac_next = op_frac_reg;
+    seg_last_next = seg_last_reg;
+    seg_field_next = seg_field_reg;
+    seg_group_next = seg_group_reg;
+    seg_step_next = seg_step_reg;
+    seg_war_next = seg_war_reg;
 
     // Read grants shift the operand's maps
     for (i = 0; i < NOPS; i = i + 1) begin
       if (op_take[i]) begin
         op_ptr_next[i*PTR_W+:PTR_W] = op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE;
+        if (i % NOPND == SEG_OPND) begin
+          t = i / NOPND;
+          seg_group = seg_group_reg[t*PTR_W+:PTR_W];
+          if (seg_wrap[t]) begin
+            seg_field_next[t*NF_W+:NF_W]   = {NF_W{1'b0}};
+            seg_group_next[t*PTR_W+:PTR_W] = seg_group + PTR_ONE;
+            if (seg_on[t]) begin
+              op_ptr_next[i*PTR_W+:PTR_W] = seg_group + PTR_ONE;
+            end
+          end else begin
+            seg_field_next[t*NF_W+:NF_W] = seg_field_reg[t*NF_W+:NF_W] + 1'b1;
+            op_ptr_next[i*PTR_W+:PTR_W] = op_ptr_reg[i*PTR_W+:PTR_W] + seg_step_reg[t*PTR_W+:PTR_W];
+          end
+          // Read to its end, the operand holds no younger write.
+          if (op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE >= op_hi_reg[i*PTR_W+:PTR_W]) begin
+            seg_war_next[t*PTR_W+:PTR_W] = op_hi_reg[i*PTR_W+:PTR_W];
+          end else begin
+            seg_war_next[t*PTR_W+:PTR_W] = seg_group_next[t*PTR_W+:PTR_W];
+          end
+        end
         op_word_next[i*WORD_W+:WORD_W] = op_after_word_reg[i*WORD_W+:WORD_W];
         op_bank_next[i*BANK_W+:BANK_W] = op_after_bank_reg[i*BANK_W+:BANK_W];
         op_row_next[i*ROW_W+:ROW_W] = op_after_row_reg[i*ROW_W+:ROW_W];
@@ -554,9 +692,9 @@ module dvr_slots #(
         op_after_row_next[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W];
       end
       op_ready_next[i] = op_take[i] ? ready_take[i] : ready_stay[i];
-      op_end_next[i] = op_take[i] ?
-          (op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE >= op_hi_reg[i*PTR_W+:PTR_W]) :
-          (op_ptr_reg[i*PTR_W+:PTR_W] >= op_hi_reg[i*PTR_W+:PTR_W]);
+      if (op_take[i]) begin
+        op_end_next[i] = (op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE >= op_hi_reg[i*PTR_W+:PTR_W]);
+      end
     end
 
     // Closing writes and returns
@@ -591,6 +729,7 @@ module dvr_slots #(
       vd_hi_next[expected_reg*PTR_W+:PTR_W] = iss_vd_hi;
       vd_byte_lo_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_lo;
       vd_byte_hi_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_hi;
+      vd_mask_next[expected_reg*GRP_W+:GRP_W] = iss_vd_mask;
       closed_next[expected_reg*NGRP+:NGRP] = iss_closed;
       ld_last_next[expected_reg*NGRP+:NGRP] = {NGRP{1'b0}};
       for (o = 0; o < NSRC_ISS; o = o + 1) begin
@@ -605,11 +744,18 @@ module dvr_slots #(
         op_frac_next[fill_op*FRAC_W+:FRAC_W] =
             frac_code(s_iss_vlmul, s_iss_vsew, body_eew[o*3+:3], body_elem0[o]);
         op_lo_next[fill_op*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
-        op_hi_next[fill_op*PTR_W+:PTR_W] = body_hi[o*PTR_W+:PTR_W];
+        op_hi_next[fill_op*PTR_W+:PTR_W] = body_span[o*PTR_W+:PTR_W];
         op_ptr_next[fill_op*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
         if (iss_op_xlane[o]) begin
           op_hi_next[fill_op*PTR_W+:PTR_W]  = REG_GROUPS << iss_op_emul;
           op_ptr_next[fill_op*PTR_W+:PTR_W] = {PTR_W{1'b0}};
+        end
+        if (o == SEG_OPND) begin
+          seg_last_next[expected_reg*NF_W+:NF_W] = s_iss_nf;
+          seg_field_next[expected_reg*NF_W+:NF_W] = {NF_W{1'b0}};
+          seg_group_next[expected_reg*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
+          seg_step_next[expected_reg*PTR_W+:PTR_W] = body_step[o*PTR_W+:PTR_W];
+          seg_war_next[expected_reg*PTR_W+:PTR_W] = op_ptr_next[fill_op*PTR_W+:PTR_W];
         end
         op_word_next[fill_op*WORD_W+:WORD_W] = iss_word[o*WORD_W+:WORD_W];
         op_bank_next[fill_op*BANK_W+:BANK_W] = iss_bank[o*BANK_W+:BANK_W];
@@ -635,6 +781,8 @@ module dvr_slots #(
       op_end_reg <= {NOPS{1'b0}};
       op_xlane_reg <= {NOPS{1'b0}};
       op_hold_reg <= {NOPS{1'b0}};
+      seg_last_reg <= {NSLOT * NF_W{1'b0}};
+      seg_field_reg <= {NSLOT * NF_W{1'b0}};
     end else begin
       vd_en_reg <= vd_en_next;
       closed_reg <= closed_next;
@@ -645,6 +793,8 @@ module dvr_slots #(
       op_end_reg <= op_end_next;
       op_xlane_reg <= op_xlane_next;
       op_hold_reg <= op_hold_next;
+      seg_last_reg <= seg_last_next;
+      seg_field_reg <= seg_field_next;
     end
   end
 
@@ -656,6 +806,10 @@ module dvr_slots #(
     vd_hi_reg <= vd_hi_next;
     vd_byte_lo_reg <= vd_byte_lo_next;
     vd_byte_hi_reg <= vd_byte_hi_next;
+    vd_mask_reg <= vd_mask_next;
+    seg_group_reg <= seg_group_next;
+    seg_step_reg <= seg_step_next;
+    seg_war_reg <= seg_war_next;
     op_base_reg <= op_base_next;
     op_eew_reg <= op_eew_next;
     op_emul_reg <= op_emul_next;

@@ -25,8 +25,8 @@ module dvr_spec #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
-    iss_vd_lo,
-    iss_vd_hi,
+    s_iss_nf,
+    iss_vd_body,
     iss_ok,
     iss_over,
     s_cmt_valid,
@@ -52,6 +52,7 @@ module dvr_spec #(
     expected_reg,
     older,
     vd_eew_reg,
+    vd_mask_reg,
     wr_tag,
     wr_group,
     wr_be,
@@ -73,6 +74,7 @@ module dvr_spec #(
     kill_set,
     kill_group,
     kill_be,
+    kill_mask,
     reserve_ask,
     reserve_take,
     reserve_tag,
@@ -89,14 +91,15 @@ module dvr_spec #(
   /* verilator lint_on UNUSEDPARAM */
 
   // CONSTANTS
-  localparam integer PTR_W = GRP_W + 1;
   localparam integer BYTE_W = VL_W + 3;
   localparam integer DB_W = $clog2(DBYTES);
   localparam integer SEL_W = BYTE_W - DB_W;
   localparam integer WPR_LOG = $clog2(WPR);
   localparam integer BANK_LOG = $clog2(BANKS);
   localparam integer SKEW_SHIFT = (BANK_LOG > WPR_LOG) ? BANK_LOG - WPR_LOG : 0;
-  localparam integer NEMUL = 7;  // EMUL 1, 2, 4, 8, 1/2, 1/4 and 1/8
+  localparam integer NROOM = 16;  // EMUL 1, 2, 4, 8, 1/2, 1/4, 1/8, spans of 2 to 8, two of 8
+  localparam integer ROOM_W = 4;
+  localparam [ROOM_W-1:0] ROOM_SPAN_TOP = 4'd15;
   localparam [SEL_W-1:0] GROUP_END = NGRP[SEL_W-1:0];
   localparam integer GROUP_TOP = NGRP - 1;
   localparam [GRP_W-1:0] GROUP_LAST = GROUP_TOP[GRP_W-1:0];
@@ -173,7 +176,56 @@ module dvr_spec #(
   localparam integer RES_EMUL_F2 = res_bound(0, 1);
   localparam integer RES_EMUL_F4 = res_bound(0, 2);
   localparam integer RES_EMUL_F8 = res_bound(0, 3);
-  localparam [NEMUL*UNDO_CNT_W-1:0] RES_BOUND = {
+
+  // Most groups that one sub-log takes from span consecutive whole
+  // registers at any base, capped at its depth
+  function integer span_bound;
+    input integer span;
+    integer base;
+    integer sub;
+    integer g;
+    integer reg_index;
+    integer count;
+    integer worst;
+    begin
+      worst = 0;
+      for (base = 0; base + span <= NREGS; base = base + 1) begin
+        for (sub = 0; sub < NSUB; sub = sub + 1) begin
+          count = 0;
+          for (g = 0; g < span * WPR; g = g + 1) begin
+            reg_index = base + (g >> WPR_LOG);
+            if ((map_bank(
+                    reg_index, (reg_index << WPR_LOG) + (g & (WPR - 1))
+                ) & (NSUB - 1)) == sub) begin
+              count = count + 1;
+            end
+          end
+          if (count > worst) begin
+            worst = count;
+          end
+        end
+      end
+      span_bound = (worst > SUB_DEPTH) ? SUB_DEPTH : worst;
+    end
+  endfunction
+
+  localparam integer RES_SPAN_2 = span_bound(2);
+  localparam integer RES_SPAN_3 = span_bound(3);
+  localparam integer RES_SPAN_4 = span_bound(4);
+  localparam integer RES_SPAN_5 = span_bound(5);
+  localparam integer RES_SPAN_6 = span_bound(6);
+  localparam integer RES_SPAN_7 = span_bound(7);
+  localparam integer RES_SPAN_8 = span_bound(8);
+  localparam [NROOM*UNDO_CNT_W-1:0] RES_BOUND = {
+    RES_SPAN_8[UNDO_CNT_W-1:0],
+    RES_SPAN_8[UNDO_CNT_W-1:0],
+    RES_SPAN_8[UNDO_CNT_W-1:0],
+    RES_SPAN_7[UNDO_CNT_W-1:0],
+    RES_SPAN_6[UNDO_CNT_W-1:0],
+    RES_SPAN_5[UNDO_CNT_W-1:0],
+    RES_SPAN_4[UNDO_CNT_W-1:0],
+    RES_SPAN_3[UNDO_CNT_W-1:0],
+    RES_SPAN_2[UNDO_CNT_W-1:0],
     RES_EMUL_F8[UNDO_CNT_W-1:0],
     RES_EMUL_F4[UNDO_CNT_W-1:0],
     RES_EMUL_F2[UNDO_CNT_W-1:0],
@@ -199,8 +251,8 @@ module dvr_spec #(
   input [REG_W-1:0] s_iss_vd_reg;
   input [2:0] s_iss_vd_eew;
   input s_iss_vd_elem0;
-  input [PTR_W-1:0] iss_vd_lo;
-  input [PTR_W-1:0] iss_vd_hi;
+  input [NF_W-1:0] s_iss_nf;
+  input [NGRP-1:0] iss_vd_body;  // body groups of every field
   input iss_ok;  // no issue check failed
   output iss_over;  // a sub-log cannot hold the destination
 
@@ -232,6 +284,7 @@ module dvr_spec #(
   input [TAG_W-1:0] expected_reg;
   input [NSLOT*NSLOT-1:0] older;
   input [NSLOT*3-1:0] vd_eew_reg;
+  input [NSLOT*GRP_W-1:0] vd_mask_reg;
 
   // WRITES AND LOAD RETURNS
   input [NW*TAG_W-1:0] wr_tag;
@@ -257,6 +310,7 @@ module dvr_spec #(
   output [NSLOT-1:0] kill_set;
   output [GRP_W-1:0] kill_group;
   output [DBYTES-1:0] kill_be;
+  output [GRP_W-1:0] kill_mask;  // J to the group of its field
   output reserve_ask;
   output reserve_take;
   output [TAG_W-1:0] reserve_tag;
@@ -281,6 +335,7 @@ module dvr_spec #(
   reg [TAG_W-1:0] kill_tag_reg;  // also the rollback tag until the next kill
   reg [GRP_W-1:0] kill_group_reg;
   reg [DBYTES-1:0] kill_be_reg;
+  reg [GRP_W-1:0] kill_mask_reg;
   reg rb_fault_reg;
   reg [VL_W-1:0] rb_vstart_reg;
   reg cmt_valid_reg;
@@ -293,12 +348,13 @@ module dvr_spec #(
   reg [NSLOT-1:0] drain_hold_reg;
 
   // ISSUE READY
-  // The bound of each EMUL is compared against the registered room ahead
-  // of the request, so the request only selects one of seven flags. The
-  // room does not yet count a reservation on its way to the logs, so that
-  // one is taken off here.
-  reg [NEMUL-1:0] room_ok;
+  // The bound of each EMUL and span is compared against the registered
+  // room ahead of the request, so the request only selects one of sixteen
+  // flags. The room does not yet count a reservation on its way to the
+  // logs, so that one is taken off here.
+  reg [NROOM-1:0] room_ok;
   reg [2:0] emul_index;
+  reg [ROOM_W-1:0] room_index;
   wire [3:0] emul_sum = {s_iss_vlmul[2], s_iss_vlmul} + {2'b00, s_iss_vd_eew[1:0]} -
       {1'b0, s_iss_vsew};
   wire emul_one = s_iss_vd_elem0 | (s_iss_vd_eew == EEW_1);
@@ -311,7 +367,7 @@ module dvr_spec #(
     integer e;
     integer s;
     reg [UNDO_CNT_W:0] want;
-    for (e = 0; e < NEMUL; e = e + 1) begin
+    for (e = 0; e < NROOM; e = e + 1) begin
       room_ok[e] = 1'b1;
       for (s = 0; s < NSUB; s = s + 1) begin
         want = {1'b0, RES_BOUND[e*UNDO_CNT_W+:UNDO_CNT_W]};
@@ -339,6 +395,24 @@ module dvr_spec #(
     end
   end
 
+  // SEGMENT SPAN
+  // nf x max(1, EMUL) registers at any base. Spans past eight and bad codes
+  // take the bound of eight.
+  wire emul_whole = ~emul_one & ~emul_sum[3];
+  wire [1:0] span_log = emul_whole ? emul_sum[1:0] : 2'd0;
+  wire span_wide = code_bad | (emul_whole & (emul_sum[2:0] > 3'd3));
+  wire [6:0] span_regs = {3'b000, 1'b0, s_iss_nf} + 7'd1 << span_log;
+
+  always @* begin
+    if (s_iss_nf == {NF_W{1'b0}}) begin
+      room_index = {1'b0, emul_index};
+    end else if (span_wide || (span_regs > 7'd8)) begin
+      room_index = ROOM_SPAN_TOP;
+    end else begin
+      room_index = span_regs[ROOM_W-1:0] + 4'd5;  // 7 to 13 for 2 to 8 registers
+    end
+  end
+
   // ROLLBACK WINDOW
   // Rollback done comes a fixed RB_LATENCY cycles after kill_valid goes to
   // the lanes, so the scoreboard counts the window itself. The write hold
@@ -348,7 +422,7 @@ module dvr_spec #(
   wire undo_dest = s_iss_spec & s_iss_vd_en;
   wire iss_clear = rst_n & ~s_kill_valid & ~valid_reg[expected_reg] & ~rb_window & ~rb_busy &
       ~tag_held[expected_reg] & ~tag_busy[expected_reg];
-  wire iss_room = ~undo_dest | room_ok[emul_index];
+  wire iss_room = ~undo_dest | room_ok[room_index];
 
   assign s_iss_ready = iss_clear & iss_room;
   assign perf_iss_undo_stall = s_iss_valid & undo_dest & iss_clear & ~iss_room;
@@ -396,8 +470,7 @@ module dvr_spec #(
     for (s = 0; s < NSUB; s = s + 1) begin
       count = {UNDO_CNT_W{1'b0}};
       for (g = 0; g < NGRP; g = g + 1) begin
-        if (g >= iss_vd_lo && g < iss_vd_hi &&
-            (group_bank[g*BANK_W+:BANK_W] & SUB_MASK) == s[BANK_W-1:0]) begin
+        if (iss_vd_body[g] && (group_bank[g*BANK_W+:BANK_W] & SUB_MASK) == s[BANK_W-1:0]) begin
           count = count + COUNT_ONE;
         end
       end
@@ -520,8 +593,8 @@ module dvr_spec #(
     end else begin
       kill_valid_reg <= kill_take;
       if (kill_take) begin
-        kill_tag_reg <= s_kill_tag;
-        rb_fault_reg <= s_kill_fault;
+        kill_tag_reg  <= s_kill_tag;
+        rb_fault_reg  <= s_kill_fault;
         rb_vstart_reg <= s_kill_fault ? s_kill_index : {VL_W{1'b0}};
       end
       if (kill_valid_reg) begin
@@ -543,6 +616,7 @@ module dvr_spec #(
     if (kill_take) begin
       kill_group_reg <= fault_group;
       kill_be_reg <= fault_be;
+      kill_mask_reg <= vd_mask_reg[s_kill_tag*GRP_W+:GRP_W];
     end
     if (iss_fire) begin
       vl_reg[expected_reg*VL_W+:VL_W] <= s_iss_vl;
@@ -563,6 +637,7 @@ module dvr_spec #(
   assign kill_set = kill_set_reg;
   assign kill_group = kill_group_reg;
   assign kill_be = kill_be_reg;
+  assign kill_mask = kill_mask_reg;
   assign m_rb_valid = rb_done;
   assign m_rb_tag = kill_tag_reg;
   assign m_rb_fault = rb_fault_reg;

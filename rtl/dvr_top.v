@@ -30,6 +30,7 @@ module dvr_top #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_nf,
     s_cmt_valid,
     s_cmt_tag,
     s_kill_valid,
@@ -126,6 +127,7 @@ module dvr_top #(
   input wire [REG_W-1:0] s_iss_vd_reg;
   input wire [CODE_W-1:0] s_iss_vd_eew;
   input wire s_iss_vd_elem0;
+  input wire [NF_W-1:0] s_iss_nf;
 
   // COMMIT, KILL AND ROLLBACK
   input wire s_cmt_valid;
@@ -272,6 +274,7 @@ module dvr_top #(
   wire [NSLOT-1:0] kill_set;
   wire [GRP_W-1:0] kill_group;
   wire [DBYTES-1:0] kill_be;
+  wire [GRP_W-1:0] kill_mask;
   wire reserve_ask;
   wire reserve_take;
   wire [TAG_W-1:0] reserve_tag;
@@ -399,6 +402,7 @@ module dvr_top #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_iss_nf(s_iss_nf),
       .s_cmt_valid(s_cmt_valid),
       .s_cmt_tag(s_cmt_tag),
       .s_kill_valid(s_kill_valid),
@@ -494,6 +498,7 @@ module dvr_top #(
       .kill_set(kill_set),
       .kill_group(kill_group),
       .kill_be(kill_be),
+      .kill_mask(kill_mask),
       .reserve_ask(reserve_ask),
       .reserve_take(reserve_take),
       .reserve_tag(reserve_tag),
@@ -597,6 +602,7 @@ module dvr_top #(
           .kill_set(kill_set),
           .kill_group(kill_group),
           .kill_be(kill_be[l*LANE_BYTES+:LANE_BYTES]),
+          .kill_mask(kill_mask),
           .reserve_ask(reserve_ask),
           .reserve_take(reserve_take),
           .reserve_tag(reserve_tag),

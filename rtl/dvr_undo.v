@@ -29,6 +29,7 @@ module dvr_undo #(
     kill_set,
     kill_group,
     kill_be,
+    kill_mask,
     rb_busy,
     rb_done,
     drain_busy,
@@ -86,6 +87,7 @@ module dvr_undo #(
   input wire [NSLOT-1:0] kill_set;
   input wire [GRP_W-1:0] kill_group;
   input wire [LANE_BYTES-1:0] kill_be;
+  input wire [GRP_W-1:0] kill_mask;  // J to the group of its field
   output wire rb_busy;
   output wire rb_done;
   output wire drain_busy;
@@ -174,7 +176,7 @@ module dvr_undo #(
   // ROLLBACK RULE
   // Every live entry of a tag in kill_set turns restore-pending, except that
   // a fault of T frees T's entries of groups below kill_group and restores
-  // only the kill_be bytes of its entry of kill_group.
+  // only the kill_be bytes of its entry of kill_group, in every field.
   reg [UNDO_DEPTH-1:0] entry_kill;
   reg [UNDO_DEPTH-1:0] entry_below;
   reg [UNDO_DEPTH-1:0] entry_edge;
@@ -186,7 +188,7 @@ module dvr_undo #(
     reg [GRP_W-1:0] group;
     for (e = 0; e < UNDO_DEPTH; e = e + 1) begin
       tag = entry_tag_reg[e*TAG_W+:TAG_W];
-      group = entry_group_reg[e*GRP_W+:GRP_W];
+      group = entry_group_reg[e*GRP_W+:GRP_W] & kill_mask;
       entry_kill[e] = kill_valid & live_reg[e] & kill_set[tag];
       entry_below[e] = kill_fault & (tag == kill_tag) & (group < kill_group);
       entry_edge[e] = kill_fault & (tag == kill_tag) & (group == kill_group);
@@ -219,7 +221,7 @@ module dvr_undo #(
     land_data  = {NSUB * WORD_BITS{1'b0}};
     for (s = 0; s < NSUB; s = s + 1) begin
       tag = land_tag_reg[s*TAG_W+:TAG_W];
-      group = land_group_reg[s*GRP_W+:GRP_W];
+      group = land_group_reg[s*GRP_W+:GRP_W] & kill_mask;
       killed = kill_valid & kill_set[tag];
       faulting = kill_fault & (tag == kill_tag);
 

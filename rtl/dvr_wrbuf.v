@@ -58,6 +58,7 @@ module dvr_wrbuf #(
     kill_set,
     kill_group,
     kill_be,
+    kill_mask,
     save_req,
     save_tag,
     save_row,
@@ -140,6 +141,7 @@ module dvr_wrbuf #(
   input wire [NSLOT-1:0] kill_set;
   input wire [GRP_W-1:0] kill_group;
   input wire [LANE_BYTES-1:0] kill_be;
+  input wire [GRP_W-1:0] kill_mask;  // J to the group of its field
 
   // SAVES AND RESTORES
   output reg [BANKS-1:0] save_req;
@@ -201,7 +203,7 @@ module dvr_wrbuf #(
   // ROLLBACK AND COMMIT RULES
   // A kill drops every entry of a tag in kill_set, a write pushed in that
   // cycle included. A fault keeps the faulting tag's entries of kill_group
-  // and below, trims those of kill_group to the bytes below the fault and
+  // and below in every field, trims those of kill_group to the bytes below the fault and
   // clears the tag's save flags. A commit clears the save flags of its tag.
   reg [NQ-1:0] wq_drop;
   reg [NQ-1:0] wq_trim;
@@ -227,7 +229,7 @@ module dvr_wrbuf #(
     reg faulting;
     for (e = 0; e < NQ; e = e + 1) begin
       tag = wq_tag_reg[e*TAG_W+:TAG_W];
-      group = wq_group_reg[e*GRP_W+:GRP_W];
+      group = wq_group_reg[e*GRP_W+:GRP_W] & kill_mask;
       faulting = kill_valid & kill_fault & (tag == kill_tag);
       wq_drop[e] = kill_valid & kill_set[tag] & ~(faulting & (group <= kill_group));
       wq_trim[e] = faulting & (group == kill_group);
@@ -236,7 +238,7 @@ module dvr_wrbuf #(
 
     for (i = 0; i < TB_DEPTH; i = i + 1) begin
       tag = tb_tag_reg[i*TAG_W+:TAG_W];
-      group = tb_group_reg[i*GRP_W+:GRP_W];
+      group = tb_group_reg[i*GRP_W+:GRP_W] & kill_mask;
       faulting = kill_valid & kill_fault & (tag == kill_tag);
       tb_drop[i] = kill_valid & kill_set[tag] & ~(faulting & (group <= kill_group));
       tb_trim[i] = faulting & (group == kill_group);
@@ -245,7 +247,7 @@ module dvr_wrbuf #(
 
     for (b = 0; b < BANKS; b = b + 1) begin
       tag = wq_push_tag[b*TAG_W+:TAG_W];
-      group = wq_push_group[b*GRP_W+:GRP_W];
+      group = wq_push_group[b*GRP_W+:GRP_W] & kill_mask;
       faulting = kill_valid & kill_fault & (tag == kill_tag);
       push_drop[b] = kill_valid & kill_set[tag] & ~(faulting & (group <= kill_group));
       push_trim[b] = faulting & (group == kill_group);
@@ -253,8 +255,9 @@ module dvr_wrbuf #(
     end
 
     faulting  = kill_valid & kill_fault & (ld_tag == kill_tag);
-    ld_kill   = kill_valid & kill_set[ld_tag] & ~(faulting & (ld_group <= kill_group));
-    ld_trim   = faulting & (ld_group == kill_group);
+    group     = ld_group & kill_mask;
+    ld_kill   = kill_valid & kill_set[ld_tag] & ~(faulting & (group <= kill_group));
+    ld_trim   = faulting & (group == kill_group);
     ld_unsave = faulting | (cmt_valid & (ld_tag == cmt_tag));
   end
 

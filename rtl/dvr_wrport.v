@@ -31,6 +31,7 @@ module dvr_wrport #(
     vd_hi,
     vd_byte_lo,
     vd_byte_hi,
+    vd_mask,
     closed,
     op_war,
     op_base,
@@ -92,6 +93,7 @@ module dvr_wrport #(
   input [NSLOT*PTR_W-1:0] vd_hi;
   input [NSLOT*BYTE_W-1:0] vd_byte_lo;
   input [NSLOT*BYTE_W-1:0] vd_byte_hi;
+  input [NSLOT*GRP_W-1:0] vd_mask;  // J to the group of its field
   input [NSLOT*NGRP-1:0] closed;
   input [NOPS-1:0] op_war;  // operands that hold younger writers
   input [NOPS*REG_W-1:0] op_base;
@@ -220,7 +222,7 @@ module dvr_wrport #(
       .eew(vd_eew[s_wr_tag*3+:3]),
       .byte_lo(vd_byte_lo[s_wr_tag*BYTE_W+:BYTE_W]),
       .byte_hi(vd_byte_hi[s_wr_tag*BYTE_W+:BYTE_W]),
-      .group(s_wr_group),
+      .group(s_wr_group & vd_mask[s_wr_tag*GRP_W+:GRP_W]),
       .elem_en(s_wr_elem_en),
       .be(fill_be)
   );

@@ -172,6 +172,7 @@ module dvr_formal_top #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_iss_nf(3'd0),
       .s_cmt_valid(s_cmt_valid),
       .s_cmt_tag(s_cmt_tag),
       .s_kill_valid(s_kill_valid),

@@ -45,6 +45,7 @@ module tb #(
   logic [REG_W-1:0] s_iss_vd_reg = '0;
   logic [2:0] s_iss_vd_eew = '0;
   logic s_iss_vd_elem0 = 1'b0;
+  logic [2:0] s_iss_nf = 3'd0;
 
   // COMMIT AND KILL
   logic s_cmt_valid = 1'b0;
@@ -147,6 +148,7 @@ module tb #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_iss_nf(s_iss_nf),
       .s_cmt_valid(s_cmt_valid),
       .s_cmt_tag(s_cmt_tag),
       .s_kill_valid(s_kill_valid),

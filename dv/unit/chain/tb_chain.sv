@@ -40,6 +40,7 @@ module tb #(
   logic [REG_W-1:0] s_iss_vd_reg;
   logic [2:0] s_iss_vd_eew;
   logic s_iss_vd_elem0;
+  logic [2:0] s_iss_nf = 3'd0;
   logic s_cmt_valid;
   logic [TAG_W-1:0] s_cmt_tag;
   logic s_kill_valid;
@@ -139,6 +140,7 @@ module tb #(
   logic [NSLOT-1:0] kill_set;
   logic [GRP_W-1:0] kill_group;
   logic [DBYTES-1:0] kill_be;
+  logic [GRP_W-1:0] kill_mask;
   logic reserve_ask;
   logic reserve_take;
   logic [TAG_W-1:0] reserve_tag;

@@ -41,6 +41,7 @@ module tb #(
   logic [REG_W-1:0] s_iss_vd_reg;
   logic [2:0] s_iss_vd_eew;
   logic s_iss_vd_elem0;
+  logic [2:0] s_iss_nf = 3'd0;
   logic s_cmt_valid;
   logic [TAG_W-1:0] s_cmt_tag;
   logic s_kill_valid;

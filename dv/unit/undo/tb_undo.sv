@@ -91,6 +91,7 @@ module tb #(
       .kill_set(kill_set),
       .kill_group(kill_group),
       .kill_be(kill_be),
+      .kill_mask({GRP_W{1'b1}}),
       .rb_busy(rb_busy),
       .rb_done(rb_done),
       .drain_busy(drain_busy),

@@ -135,6 +135,7 @@ module tb #(
       .kill_set(kill_set),
       .kill_group(kill_group),
       .kill_be(kill_be),
+      .kill_mask({GRP_W{1'b1}}),
       .save_req(save_req),
       .save_tag(save_tag),
       .save_row(save_row),

@@ -99,6 +99,7 @@ module tb #(
       .vd_hi(vd_hi),
       .vd_byte_lo(vd_byte_lo),
       .vd_byte_hi(vd_byte_hi),
+      .vd_mask({NSLOT * GRP_W{1'b1}}),
       .closed(closed),
       .op_war(op_war),
       .op_base(op_base),

@@ -42,7 +42,8 @@ dvr_chain   1                         slot flags, age, read and load checks,
                                       oldest open tag, commit, retire, errors
 dvr_slots   1 in dvr_chain            issue checks, destination and operand
                                       registers of the eight slots
-dvr_body    5 in dvr_slots            one operand's EMUL, checks and body range
+dvr_body    5 in dvr_slots            one operand's EMUL, checks, body range and
+                                      fields
 dvr_wrport  NW in dvr_chain           write port stage: three entries, their
                                       checks, the offer to the bank queues,
                                       refusals, acceptance pulses
@@ -400,6 +401,59 @@ room of that cycle and no longer holds the committed tag in ``tag_held``, so
 the release still shows in ``s_iss_ready`` in c + 3 and a retired tag can be
 issued again in the cycle after its slot frees.
 
+Segment operands
+~~~~~~~~~~~~~~~~
+
+A segment load or store has nf fields, each a register group of
+max(1, EMUL) registers. We number group g of field f as J = f x GPF + g, with
+GPF = max(1, EMUL) x WPR. The fields are contiguous, so J is still the group
+index of the whole span from the base register, and the bank map, the
+hazard offsets, the closed bitmaps and the cross-lane written flag need no
+change. Only three things learn of the fields: the body of a destination,
+the read order of vs3 and the fault trim.
+
+- ``dvr_body`` takes nf - 1 for the destination and vs3 and returns the
+  field step (GPF), the field mask (GPF - 1, or all ones for nf = 1) and the
+  end of the last field's body. It widens the EMUL check to nf x max(1, EMUL)
+  and the v31 check to the whole span.
+- ``dvr_slots`` forms the body bitmap of the destination from the mask and
+  the ordinary range, so the gaps between the fields start closed. The
+  exact reservation in ``dvr_spec`` counts that bitmap rather than a range.
+  The destination's upper bound (``vd_hi_reg``) is the end of the span, so a
+  write into a gap passes the range check and is refused as ERR_CLOSED.
+- The destination's field mask is kept per slot (``vd_mask_reg``). The byte
+  enables of writes and load returns take the group under the mask, and a
+  fault sends the mask of T to the lanes as ``kill_mask``. The lanes compare
+  every group under ``kill_mask`` with ``kill_group``, so each field keeps its
+  elements below i. For nf = 1 the mask is all ones and nothing changes.
+
+vs3 keeps its field, its group inside the field and the field step in flops
+beside its pointer. A grant moves the pointer to the same group of the next
+field, or, from the last field, to the next group of field 0. The group two
+reads ahead, which the read port maps for ``op_after_word``, is computed
+from these flops and selected by the request, so the port no longer adds 2
+for a segment operand. The end flag follows the pointer as before, because
+the last read of a segment operand is the only one at the end of its span.
+``op_end_reg`` now also holds while the pointer stays, since the pointer
+itself returns to field 0 after the last read.
+
+WAR against a segment vs3 is coarser than group by group. The hazard units
+compare a write with the interval [``op_war_ptr``, ``op_hi``), and the
+groups still to be read are not one interval in J. We hold every group from
+g of the next read up to the end of the span, which covers them, and set the
+lower end to the span's end once the operand is read to its end. The lower
+end is a flop of its own, so the write acceptance path sees the same compare
+as before. Younger writes to fields 1 and up below that g wait until the
+operand is read to its end, which costs only when a younger instruction
+overwrites a segment store's data while it is being read.
+
+The issue ready keeps its table of bounds and adds seven entries for spans
+of 2 to 8 whole registers at any base, plus two copies of the largest so
+that the four-bit select covers every index. A segment destination selects
+the entry of nf x max(1, EMUL), and a span past eight or a bad code the
+largest. For nf = 1 the select is the one of the seven EMUL entries, as
+before.
+
 Lane signals
 ~~~~~~~~~~~~
 
@@ -423,6 +477,7 @@ kill_fault      in    1                       the rollback is a fault
 kill_set        in    8                       T and every younger tag in flight
 kill_group      in    GRP_W                   fault group of T's destination
 kill_be         in    8                       lane's restored bytes of it
+kill_mask       in    GRP_W                   group J to its field's group g
 reserve_ask     in    1                       speculative issue with a
                                               destination offered
 reserve_take    in    1                       its handshake
@@ -547,12 +602,19 @@ eew           in    3         operand EEW code
 elem0         in    1         element-0 operand
 is_dest       in    1         destination rule for element 0
 base_reg      in    REG_W     base register
+fields        in    3         nf - 1, 0 for an operand without fields
 err_sew       out   1         EEW reserved or above ELEN
-err_emul      out   1         EMUL outside 1/8 to 8
-err_align     out   1         base not a multiple of EMUL, or past NREGS
-body_lo       out   GRP_W+1   first body group
-body_hi       out   GRP_W+1   one past the last body group; empty when
-                              body_lo >= body_hi
+err_emul      out   1         EMUL outside 1/8 to 8, or nf x max(1, EMUL)
+                              above 8
+err_align     out   1         base not a multiple of EMUL, or the last
+                              field past NREGS
+body_lo       out   GRP_W+1   first body group of a field
+body_hi       out   GRP_W+1   one past the last body group of a field;
+                              empty when body_lo >= body_hi
+field_step    out   GRP_W+1   GPF, the groups of one field
+field_mask    out   GRP_W     GPF - 1, or all ones for nf = 1
+span_hi       out   GRP_W+1   one past the last field's body, body_hi
+                              when the body is empty
 ============  ====  ========  ===========================================
 
 dvr_ram
@@ -683,6 +745,7 @@ kill_fault            out   1
 kill_set              out   8
 kill_group            out   GRP_W
 kill_be               out   DBYTES             lane l takes bits 8l to 8l + 7
+kill_mask             out   GRP_W              field mask of T, from a flop
 reserve_ask           out   1                  speculative issue with a
                                                destination offered
 reserve_take          out   1                  last cycle's issue without error,
@@ -760,12 +823,13 @@ operand's count per register are ANDed with the open groups. The flag's
 next state thus follows the write acceptance by an AND-OR over
 NSLOT x NGRP groups.
 
-The reservation bound is a seven-entry table, one per EMUL of 1, 2, 4 and
-8 and of 1/2, 1/4 and 1/8, built at elaboration by a constant function over
-every aligned base register. A fractional group counts the first WPR / 2 ** k
-groups of its register, and at least one. Each entry is compared with every
+The reservation bound is a sixteen-entry table, one per EMUL of 1, 2, 4
+and 8 and of 1/2, 1/4 and 1/8, built at elaboration by a constant function
+over every aligned base register, then the segment spans of the section on
+segment operands. A fractional group counts the first WPR / 2 ** k groups
+of its register, and at least one. Each entry is compared with every
 sub-log's room, less a reservation still on its way, so the request only
-selects one of seven flags. A mask or element-0 destination uses the EMUL 1
+selects one of sixteen flags. A mask or element-0 destination uses the EMUL 1
 entry and a reserved code the EMUL 8 entry. The exact counts come from one bank map per destination group and a
 count per sub-log.
 
@@ -932,6 +996,7 @@ kill_fault            in    1
 kill_set              in    8
 kill_group            in    GRP_W
 kill_be               in    8                this lane's restored bytes
+kill_mask             in    GRP_W            compares groups within their field
 save_req              out   BANKS            the next cycle's head asks for a
                                              save
 save_tag              out   BANKS x 3
@@ -1128,6 +1193,7 @@ kill_fault            in    1                      the rollback is a fault
 kill_set              in    8                      T and every younger tag in flight
 kill_group            in    GRP_W                  fault group of T's destination
 kill_be               in    8                      this lane's restored bytes of it
+kill_mask             in    GRP_W                  compares groups within their field
 rb_busy               out   1                      rollback running, the rollback
                                                    performance event
 rb_done               out   1                      rollback done, one-cycle pulse

@@ -18,6 +18,10 @@ module tb #(
   localparam int VL_LMUL1 = VLEN / 8;  // VLMAX at SEW 8
   localparam int VL_LMUL8 = VLEN;
   localparam int RESET_CYCLES = 2;
+  localparam int SEG_FIELDS = 3;
+  // One group short of a register, or half a group at one group per register
+  localparam int SEG_VL = (WPR > 1) ? DBYTES * (WPR - 1) : DBYTES / 2;
+  localparam int SEG_GROUPS = (SEG_VL + DBYTES - 1) / DBYTES;
 
   // DUT PORTS
   logic clk = 1'b0;
@@ -503,9 +507,42 @@ module tb #(
     commit(0);
     read_stream(0, 0, OPND_VS2, 8, NGRP);
     wait_responses();
+
+    // SEGMENT LOAD INTO V0 TO V2 AND SEGMENT STORE OF THEM
+    // Field f of group g is group f x WPR + g. The store is issued before the
+    // returns, which come field by field from the last, so its reads, one
+    // group of every field in turn, wait on them.
+    s_iss_nf = 3'(SEG_FIELDS - 1);
+    issue(1, LMUL1, SEG_VL, 3'b000, 0, 0, 1'b1, 0, 1'b0);
+    commit(1);
+    issue(2, LMUL1, SEG_VL, 3'b100, 0, 0, 1'b0, 0, 1'b0);
+    commit(2);
+    s_iss_nf = '0;
+    fork
+      for (int f = SEG_FIELDS - 1; f >= 0; f--) begin
+        for (int g = 0; g < SEG_GROUPS; g++) begin
+          logic [DBYTES-1:0] body;
+          for (int k = 0; k < DBYTES; k++) body[k] = (g * DBYTES + k < SEG_VL);
+          load_return(1, 0, f * WPR + g, random_group(), body, 1'b1);
+        end
+      end
+      for (int g = 0; g < SEG_GROUPS; g++) begin
+        for (int f = 0; f < SEG_FIELDS; f++) read_group(0, 2, OPND_VS3, 0, f * WPR + g);
+      end
+    join
+    wait_responses();
+
+    // Eight instructions without operands take tags 3 to 2, so both segment
+    // slots must have retired.
+    for (int t = 3; t < 11; t++) begin
+      issue(t % 8, LMUL1, 0, 3'b000, 0, 0, 1'b0, 0, 1'b0);
+      commit(t % 8);
+    end
+    $display("tb_top_smoke: segment load and store done at cycle %0d", cycle);
     repeat (8) next_cycle();
 
-    if (responses_checked < 2 * NGRP + 2 * WPR + NGRP + 1 || bytes_checked == 0)
+    if (responses_checked < 2 * NGRP + 2 * WPR + NGRP + 1 + SEG_FIELDS * SEG_GROUPS ||
+        bytes_checked == 0)
       fail($sformatf("only %0d responses checked", responses_checked));
     $display(
         "tb_top_smoke: %0d responses and %0d bytes checked, %0d hazard and %0d conflict cycles",

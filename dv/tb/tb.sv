@@ -1582,6 +1582,7 @@ module tb #(
       "v5_restore_save": test_v5_restore_save();
       "cov_xlane_ports": test_cov_xlane_ports();
       "cov_xlane_reset": test_cov_xlane_reset();
+      "cov_merge": test_cov_merge();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

@@ -68,3 +68,76 @@
     for (int i = 0; i < 50; i++) push(gen_random(pick_kind(), 3));
     wait_idle("traffic after the reset");
   endtask
+
+  // Several writes of one row queued behind a restore drain, then read. The
+  // restores of a killed crowd in one bank go ahead of that bank's queued
+  // writes, so the parts of an older, non-speculative writer accepted after
+  // rollback done wait in the queue while a reader of the row, issued
+  // before the kill, is granted.
+  task automatic test_cov_merge();
+    instr_c writer;
+    instr_c reader;
+    instr_c list[$];
+    int words[$];
+    int word;
+    int reg_num;
+    int group;
+    int parts;
+    bit taken;
+    init_regs();
+    env.set_idle(0, 0, 0);
+    env.core.spec_pct = 100;
+    for (int round = 0; round < 4; round++) begin
+      // a word of the crowd's bank that the crowd leaves alone
+      // Six writers leave two tags for the writer and the reader.
+      crowd_words(0, words);
+      while (words.size() > 6) void'(words.pop_back());
+      word = -1;
+      for (int w = 32 * WPR - 1; w >= 0 && word < 0; w--) begin
+        taken = 0;
+        foreach (words[k]) if (words[k] == w) taken = 1;
+        if (!taken && bank_of(w / WPR, w % WPR) == bank_of(8, 0)) word = w;
+      end
+      if (word < 0) undo_stop("no free word in the crowd's bank");
+      reg_num = word / WPR;
+      group = word % WPR;
+      parts = 2 + round % 2;
+
+      // writer and reader of the word, both committed
+      writer = one_group_writer(reg_num, group);
+      undo_manual(writer);
+      writer.spec = 0;
+      reader = new_instr(K_READ, 0, 0, (group + 1) * DBYTES);
+      reader.vstart = group * DBYTES;
+      reader.src_en[1] = 1;
+      reader.src_reg[1] = reg_num;
+      undo_manual(reader);
+      reader.spec = 0;
+      env.core.hold_commit = 0;
+      push(writer);
+      push(reader);
+      wait_issued();
+      while (!writer.committed || !reader.committed) tick(1);
+      env.rp[0].push_raw(reader.tag, 1, group, 0);
+
+      // crowd of speculative writers in the same bank, killed with the
+      // writer's parts offered in the kill cycle
+      list.delete();
+      env.core.hold_commit = 1;
+      foreach (words[k]) begin
+        list.push_back(one_group_writer(words[k] / WPR, words[k] % WPR));
+        push(list[k]);
+      end
+      wait_issued();
+      foreach (list[k]) wait_closed(list[k], words[k] % WPR, "crowded writers");
+      for (int k = 0; k < parts; k++)
+      env.wp[0].add(undo_item(writer, group, rand_data(), rand_en(), k == parts - 1));
+      undo_kill(list[0], 0, 0, "kill of the crowd");
+      wait_closed(writer, group, "writes behind the restores");
+      while (!env.rp[0].idle()) tick(1);
+      undo_finish(writer);
+      undo_finish(reader);
+      env.core.hold_commit = 0;
+      check_state("the read behind queued writes");
+    end
+  endtask

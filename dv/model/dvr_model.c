@@ -16,7 +16,9 @@ typedef struct {
   int eew_bits;  /* 1 for the mask layout */
   int first;
   int last;      /* below first when the body is empty */
-  int next;      /* next group to read */
+  int fields;    /* 1 unless a segment operand */
+  int field_groups;  /* groups from one field to the next */
+  int step;      /* reads done, segment-first */
   int released;  /* cross-lane operand done */
   int span_bytes;
 } dvr_operand;
@@ -28,7 +30,10 @@ typedef struct {
   int eew_bits;
   int first;
   int last;
-  int groups;  /* groups 0 to last, the ones below first closed at issue */
+  int fields;
+  int field_groups;
+  int groups;  /* groups 0 to the last field's last, those outside the bodies
+                  closed at issue */
   uint8_t *closed;
   uint8_t *state;
   uint8_t *data;
@@ -121,6 +126,51 @@ static void body_range(const dvr_core *model, int eew_bits, int elem0,
 }
 
 static int body_empty(int first, int last) { return last < first; }
+
+/* SEGMENT FIELDS */
+
+/* Groups from one field to the next, max(1, EMUL) x WPR, or every group
+   for an ordinary operand so that its one field holds them all. */
+static int field_groups_of(const dvr_core *model, int fields, int emul_log) {
+  if (fields <= 1) {
+    return model->ngrp;
+  }
+  return emul_log > 0 ? model->wpr << emul_log : model->wpr;
+}
+
+static int in_field_body(int group, int first, int last, int fields,
+                         int field_groups) {
+  int field = group / field_groups;
+  int inner = group % field_groups;
+
+  return group >= 0 && field < fields && inner >= first && inner <= last;
+}
+
+/* First group past the last field's body, for a body that is not empty */
+static int span_end(int last, int fields, int field_groups) {
+  return (fields - 1) * field_groups + last + 1;
+}
+
+static int in_span(int group, int first, int last, int fields,
+                   int field_groups) {
+  return group >= first && group < span_end(last, fields, field_groups);
+}
+
+/* Reads of an operand go segment-first: every field of one group of the
+   body, then the next group. */
+static int read_count(const dvr_operand *operand) {
+  if (body_empty(operand->first, operand->last)) {
+    return 0;
+  }
+  return (operand->last - operand->first + 1) * operand->fields;
+}
+
+static int read_group(const dvr_operand *operand, int step) {
+  int field = step % operand->fields;
+  int inner = operand->first + step / operand->fields;
+
+  return field * operand->field_groups + inner;
+}
 
 static void report(dvr_core *model, const char *kind, const char *text) {
   model->errors++;
@@ -387,8 +437,12 @@ static const dvr_record *pending_reader(const dvr_core *model,
             group < span_groups(model, operand)) {
           return record;
         }
-      } else if (group >= operand->first && group <= operand->last &&
-                 operand->next <= group) {
+      } else if (operand->step < read_count(operand) &&
+                 group >= operand->first + operand->step / operand->fields &&
+                 group < span_end(operand->last, operand->fields,
+                                  operand->field_groups)) {
+        /* A segment operand holds every group from its next one on, in
+           every field, until it is read to its end. */
         return record;
       }
     }
@@ -415,7 +469,8 @@ static int is_complete(const dvr_record *record) {
     if (!operand->declared) {
       continue;
     }
-    if (operand->xlane ? !operand->released : operand->next <= operand->last) {
+    if (operand->xlane ? !operand->released
+                       : operand->step < read_count(operand)) {
       return 0;
     }
   }
@@ -477,24 +532,30 @@ static int undo_skew(const dvr_core *model, int reg) {
   return sum % banks;
 }
 
+/* Body groups of every field per sub-log */
 static void undo_counts(const dvr_core *model, int reg, int first, int last,
+                        int fields, int field_groups,
                         int count[DVR_MAX_SUBLOGS]) {
+  int field;
   int group;
 
   memset(count, 0, sizeof(int) * DVR_MAX_SUBLOGS);
-  for (group = first; group <= last; group++) {
-    int word = reg * model->wpr + group;
-    int bank = (word + undo_skew(model, word / model->wpr)) %
-               model->config.banks;
-    count[bank % model->nsub]++;
+  for (field = 0; field < fields; field++) {
+    for (group = first; group <= last; group++) {
+      int word = reg * model->wpr + field * field_groups + group;
+      int bank = (word + undo_skew(model, word / model->wpr)) %
+                 model->config.banks;
+      count[bank % model->nsub]++;
+    }
   }
 }
 
-static int undo_overflow(const dvr_core *model, int reg, int first, int last) {
+static int undo_overflow(const dvr_core *model, int reg, int first, int last,
+                         int fields, int field_groups) {
   int count[DVR_MAX_SUBLOGS];
   int index;
 
-  undo_counts(model, reg, first, last, count);
+  undo_counts(model, reg, first, last, fields, field_groups, count);
   for (index = 0; index < model->nsub; index++) {
     if (count[index] > model->sub_depth) {
       return 1;
@@ -514,11 +575,22 @@ static int has_uncommitted(const dvr_core *model) {
   return 0;
 }
 
+/* log2 of EMUL, 0 for the mask layout and element-0 operands */
+static int emul_log_of(const dvr_issue_request *request, int code, int elem0) {
+  int lmul_log = request->vlmul < 4 ? request->vlmul : request->vlmul - 8;
+
+  if (code == DVR_EEW_1 || elem0) {
+    return 0;
+  }
+  return lmul_log + code - request->vsew;
+}
+
 typedef struct {
   int declared;
   int reg;
   int code;
   int elem0;
+  int fields;
 } issue_operand;
 
 static int issue_check(const dvr_core *model,
@@ -536,6 +608,7 @@ static int issue_check(const dvr_core *model,
       list[count].reg = request->src_reg[index];
       list[count].code = request->src_eew[index];
       list[count].elem0 = (request->src_elem0 >> index) & 1;
+      list[count].fields = index == DVR_OPND_VS3 ? request->nf + 1 : 1;
       count++;
     }
   }
@@ -544,6 +617,7 @@ static int issue_check(const dvr_core *model,
     list[count].reg = request->vd_reg;
     list[count].code = request->vd_eew;
     list[count].elem0 = request->vd_elem0 != 0;
+    list[count].fields = request->nf + 1;
     count++;
   }
 
@@ -580,6 +654,16 @@ static int issue_check(const dvr_core *model,
     }
   }
 
+  /* SEGMENT FIELDS */
+  for (index = 0; index < count; index++) {
+    int emul_log =
+        emul_log_of(request, list[index].code, list[index].elem0);
+    int regs = emul_log > 0 ? 1 << emul_log : 1;
+    if (list[index].fields > 1 && list[index].fields * regs > 8) {
+      return DVR_ERR_EMUL;
+    }
+  }
+
   /* ALIGNMENT */
   for (index = 0; index < count; index++) {
     int regs = 1;
@@ -587,6 +671,9 @@ static int issue_check(const dvr_core *model,
       return DVR_ERR_ALIGN;
     }
     if (list[index].elem0) {
+      if (list[index].reg + list[index].fields > model->config.nregs) {
+        return DVR_ERR_ALIGN;
+      }
       continue;
     }
     if (list[index].code != DVR_EEW_1) {
@@ -594,7 +681,7 @@ static int issue_check(const dvr_core *model,
       regs = emul_log > 0 ? 1 << emul_log : 1;
     }
     if (list[index].reg % regs != 0 ||
-        list[index].reg + regs > model->config.nregs) {
+        list[index].reg + regs * list[index].fields > model->config.nregs) {
       return DVR_ERR_ALIGN;
     }
   }
@@ -621,9 +708,18 @@ static int issue_check(const dvr_core *model,
     body_range(model, bits, request->vd_elem0, 1, request->vstart,
                request->vl, &first, &last);
     if (!body_empty(first, last) &&
-        undo_overflow(model, request->vd_reg, first, last)) {
+        undo_overflow(model, request->vd_reg, first, last, request->nf + 1,
+                      field_groups_of(model, request->nf + 1,
+                                      emul_log_of(request, request->vd_eew,
+                                                  request->vd_elem0)))) {
       return DVR_ERR_UNDO;
     }
+  }
+
+  /* SEGMENT OPERANDS */
+  if (request->nf > 0 && (request->src_en & 4) &&
+      (request->vd_en || (request->src_xlane & 4))) {
+    return DVR_ERR_OPERAND;
   }
   return DVR_ERR_NONE;
 }
@@ -644,7 +740,7 @@ static int span_of(const dvr_core *model, const dvr_issue_request *request,
 
 static void fill_operand(const dvr_core *model, dvr_operand *operand,
                          const dvr_issue_request *request, int reg, int code,
-                         int elem0, int xlane) {
+                         int elem0, int xlane, int fields) {
   operand->declared = 1;
   operand->xlane = xlane;
   operand->elem0 = elem0;
@@ -652,7 +748,10 @@ static void fill_operand(const dvr_core *model, dvr_operand *operand,
   operand->eew_bits = eew_bits_of(code);
   body_range(model, operand->eew_bits, elem0, 0, request->vstart, request->vl,
              &operand->first, &operand->last);
-  operand->next = operand->first;
+  operand->fields = fields;
+  operand->field_groups =
+      field_groups_of(model, fields, emul_log_of(request, code, elem0));
+  operand->step = 0;
   operand->span_bytes = span_of(model, request, code, elem0);
   operand->released = xlane && body_empty(operand->first, operand->last);
 }
@@ -668,7 +767,13 @@ static int fill_destination(const dvr_core *model, dvr_destination *dest,
   dest->eew_bits = eew_bits_of(request->vd_eew);
   body_range(model, dest->eew_bits, dest->elem0, 1, request->vstart,
              request->vl, &dest->first, &dest->last);
-  dest->groups = body_empty(dest->first, dest->last) ? 0 : dest->last + 1;
+  dest->fields = request->nf + 1;
+  dest->field_groups = field_groups_of(
+      model, dest->fields,
+      emul_log_of(request, request->vd_eew, request->vd_elem0));
+  dest->groups = body_empty(dest->first, dest->last)
+                     ? 0
+                     : (dest->fields - 1) * dest->field_groups + dest->last + 1;
   if (dest->groups == 0) {
     return 0;
   }
@@ -680,8 +785,9 @@ static int fill_destination(const dvr_core *model, dvr_destination *dest,
   if (!dest->closed || !dest->state || !dest->data || !dest->saved) {
     return -1;
   }
-  for (group = 0; group < dest->first; group++) {
-    dest->closed[group] = 1;
+  for (group = 0; group < dest->groups; group++) {
+    dest->closed[group] = !in_field_body(group, dest->first, dest->last,
+                                         dest->fields, dest->field_groups);
   }
   return 0;
 }
@@ -711,12 +817,13 @@ int dvr_core_issue(dvr_core *model, const dvr_issue_request *request) {
         fill_operand(model, &record->operand[index], request,
                      request->src_reg[index], request->src_eew[index],
                      (request->src_elem0 >> index) & 1,
-                     (request->src_xlane >> index) & 1);
+                     (request->src_xlane >> index) & 1,
+                     index == DVR_OPND_VS3 ? request->nf + 1 : 1);
       }
     }
     if (!request->vm) {
       fill_operand(model, &record->operand[DVR_OPND_MASK], request, 0,
-                   DVR_EEW_1, 0, 0);
+                   DVR_EEW_1, 0, 0, 1);
     }
     if (request->vd_en && fill_destination(model, &record->dest, request)) {
       free_record(record);
@@ -724,7 +831,8 @@ int dvr_core_issue(dvr_core *model, const dvr_issue_request *request) {
     }
     if (record->spec && record->dest.groups > 0) {
       undo_counts(model, record->dest.reg, record->dest.first,
-                  record->dest.last, record->reserve);
+                  record->dest.last, record->dest.fields,
+                  record->dest.field_groups, record->reserve);
     }
   }
 
@@ -778,11 +886,12 @@ int dvr_core_read(dvr_core *model, int tag, int opnd, int group,
     return DVR_ERR_OPERAND;
   }
   operand = &record->operand[opnd];
-  if (group < operand->first || group > operand->last ||
-      operand->next > operand->last) {
+  if (!in_span(group, operand->first, operand->last, operand->fields,
+               operand->field_groups) ||
+      operand->step >= read_count(operand)) {
     return DVR_ERR_RANGE;
   }
-  if (group != operand->next) {
+  if (group != read_group(operand, operand->step)) {
     return DVR_ERR_ORDER;
   }
 
@@ -795,7 +904,7 @@ int dvr_core_read(dvr_core *model, int tag, int opnd, int group,
     report(model, "RAW", text);
   }
   program_value(model, record, word, data, known);
-  operand->next++;
+  operand->step++;
   settle(model);
   return DVR_ERR_NONE;
 }
@@ -805,11 +914,12 @@ int dvr_core_read(dvr_core *model, int tag, int opnd, int group,
 static int byte_written(const dvr_core *model, const dvr_record *record,
                         int group, int byte, const uint8_t *elem_en) {
   const dvr_destination *dest = &record->dest;
-  long position = (long)group * model->dbytes + byte;
+  long position = (long)(group % dest->field_groups) * model->dbytes + byte;
 
   if (dest->elem0) {
     int element_bytes = dest->eew_bits == 1 ? 1 : dest->eew_bits / 8;
-    return group == 0 && byte < element_bytes && bit_of(elem_en, 0);
+    return group % dest->field_groups == 0 && byte < element_bytes &&
+           bit_of(elem_en, 0);
   }
   if (dest->eew_bits == 1) {
     long low_bit = position * 8;
@@ -841,7 +951,9 @@ int dvr_core_write(dvr_core *model, int tag, int group,
   if (record->refused || !dest->declared) {
     return DVR_ERR_OPERAND;
   }
-  if (group < dest->first || group > dest->last) {
+  if (body_empty(dest->first, dest->last) ||
+      !in_span(group, dest->first, dest->last, dest->fields,
+               dest->field_groups)) {
     return DVR_ERR_RANGE;
   }
   if (dest->closed[group]) {
@@ -897,7 +1009,9 @@ int dvr_core_write_code(const dvr_core *model, int tag, int group) {
   if (record->refused || !dest->declared) {
     return DVR_ERR_OPERAND;
   }
-  if (group < dest->first || group > dest->last) {
+  if (body_empty(dest->first, dest->last) ||
+      !in_span(group, dest->first, dest->last, dest->fields,
+               dest->field_groups)) {
     return DVR_ERR_RANGE;
   }
   if (dest->closed[group]) {
@@ -952,7 +1066,10 @@ int dvr_core_commit(dvr_core *model, int tag) {
   return DVR_ERR_NONE;
 }
 
-static int element_of_byte(const dvr_destination *dest, long position) {
+/* Element of a byte within its own field */
+static int element_of_byte(const dvr_core *model,
+                           const dvr_destination *dest, long position) {
+  position %= (long)dest->field_groups * model->dbytes;
   if (dest->eew_bits == 1) {
     return (int)(position * 8);
   }
@@ -966,7 +1083,7 @@ static void roll_back_from(dvr_core *model, dvr_record *record, int index) {
 
   for (position = 0; position < total; position++) {
     if (dest->state[position] != BYTE_NONE &&
-        element_of_byte(dest, position) >= index) {
+        element_of_byte(model, dest, position) >= index) {
       size_t word = (size_t)dest->reg * model->wpr + position / model->dbytes;
       model->restore_pending[word * model->dbytes +
                              position % model->dbytes] = 1;
@@ -1128,7 +1245,9 @@ int dvr_core_next_group(const dvr_core *model, int tag, int opnd) {
     return -1;
   }
   operand = &record->operand[opnd];
-  return operand->next > operand->last ? -1 : operand->next;
+  return operand->step >= read_count(operand)
+             ? -1
+             : read_group(operand, operand->step);
 }
 
 /* STATE */
@@ -1228,11 +1347,16 @@ int dvr_core_undo_live(const dvr_core *model) {
 }
 
 int dvr_core_undo_need(const dvr_core *model, int reg, int first, int last) {
+  return dvr_core_undo_need_fields(model, reg, first, last, 1, model->ngrp);
+}
+
+int dvr_core_undo_need_fields(const dvr_core *model, int reg, int first,
+                              int last, int fields, int groups_per_field) {
   int count[DVR_MAX_SUBLOGS];
   int most = 0;
   int index;
 
-  undo_counts(model, reg, first, last, count);
+  undo_counts(model, reg, first, last, fields, groups_per_field, count);
   for (index = 0; index < model->nsub; index++) {
     if (count[index] > most) {
       most = count[index];

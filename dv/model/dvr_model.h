@@ -80,6 +80,7 @@ typedef struct {
   int vd_reg;
   int vd_eew;
   int vd_elem0;
+  int nf;              /* fields less one, for the destination and vs3 */
 } dvr_issue_request;
 
 typedef struct dvr_core dvr_core;
@@ -137,6 +138,10 @@ int dvr_core_undo_sub_depth(const dvr_core *model);
 int dvr_core_undo_free(const dvr_core *model, int sub);
 int dvr_core_undo_live(const dvr_core *model);
 int dvr_core_undo_need(const dvr_core *model, int reg, int first, int last);
+/* The same over every field of a segment operand, fields groups_per_field
+   apart */
+int dvr_core_undo_need_fields(const dvr_core *model, int reg, int first,
+                              int last, int fields, int groups_per_field);
 
 #ifdef __cplusplus
 }

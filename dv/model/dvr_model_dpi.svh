@@ -28,8 +28,9 @@ import "DPI-C" function void dvr_model_reset();
 import "DPI-C" function void dvr_model_cycle(input int kill_ready);
 
 // ISSUE
-// Called at an issue handshake. Returns the expected error code, 0 when
-// the instruction is accepted. The expected tag is consumed either way.
+// Called at an issue handshake, with nf as s_iss_nf carries it (fields less
+// one). Returns the expected error code, 0 when the instruction is
+// accepted. The expected tag is consumed either way.
 // Returns -1, and changes nothing, when the model still holds the expected
 // tag, which is a testbench bug. Every function returns -2 when the model
 // was not configured.
@@ -54,7 +55,8 @@ import "DPI-C" function int dvr_model_issue(
   input int vd_en,
   input int vd_reg,
   input int vd_eew,
-  input int vd_elem0
+  input int vd_elem0,
+  input int nf
 );
 import "DPI-C" function int dvr_model_expected_tag();
 

@@ -1732,6 +1732,262 @@ static void test_window(void) {
   dvr_core_free(model);
 }
 
+/* SEGMENT OPERANDS */
+
+static void segment_request(dvr_issue_request *request, int fields) {
+  request->nf = fields - 1;
+}
+
+/* Destination byte of a segment load written with fill(base + group) */
+static void expect_fields(dvr_core *model, int reg, int fields, int regs,
+                          int groups, int base, int line) {
+  int wpr = dvr_core_wpr(model);
+  int field;
+  int group;
+
+  for (field = 0; field < fields; field++) {
+    for (group = 0; group < groups; group++) {
+      int part = field * regs * wpr + group;
+      expect_peek(model, reg + part / wpr, part % wpr, 3,
+                  (uint8_t)(base + part * 16 + 3), 1, line);
+    }
+  }
+}
+
+static void test_segments(void) {
+  dvr_core *model = make(&config_small);
+  dvr_issue_request request;
+  uint8_t data[DVR_MAX_DBYTES];
+  uint8_t flags[DVR_MAX_DBYTES];
+  int seven[4] = {7, 7, 7, 7};
+  int order[6] = {0, 2, 4, 1, 3, 5};
+  int seen[6];
+  int tag;
+  int reader;
+  int writer;
+  int group;
+  int field;
+  int byte;
+  int step;
+
+  seed(model, 8, 3);
+  seed(model, 16, 3);
+  seed(model, 24, 3);
+
+  /* nf 2 at EMUL 1: the fields are v8 and v9, groups 0 to 3 */
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 8, 0);
+  segment_request(&request, 2);
+  tag = issue(model, &request);
+  expect_free(model, seven, __LINE__);
+  for (group = 0; group < 4; group++) {
+    CHECK_CODE(write_fill(model, tag, group, 0x10 + group * 16, 1, -1), 0);
+  }
+  CHECK_CODE(write_fill(model, tag, 4, 0, 1, -1), DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+  expect_fields(model, 8, 2, 1, 2, 0x10, __LINE__);
+
+  /* a body of group 1: group 2 lies between the bodies, group 0 before */
+  request = plain(model, 0, 0, 24);
+  request.vstart = 16;
+  add_dest(&request, 8, 0);
+  segment_request(&request, 2);
+  tag = issue(model, &request);
+  CHECK_CODE(write_fill(model, tag, 0, 0, 1, -1), DVR_ERR_RANGE);
+  CHECK_CODE(write_fill(model, tag, 2, 0, 1, -1), DVR_ERR_CLOSED);
+  CHECK_CODE(write_fill(model, tag, 4, 0, 1, -1), DVR_ERR_RANGE);
+  CHECK_CODE(write_fill(model, tag, 1, 0x60, 1, -1), 0);
+  CHECK(dvr_core_slot_busy(model, tag), "retired with field 1 open");
+  CHECK_CODE(write_fill(model, tag, 3, 0x70, 1, -1), 0);
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+  CHECK(!dvr_core_slot_busy(model, tag), "both fields closed, slot held");
+  expect_peek(model, 8, 0, 3, 0x10 + 3, 1, __LINE__);
+  expect_peek(model, 8, 1, 3, 0x60 + 3, 1, __LINE__);
+  expect_peek(model, 9, 0, 3, 0x30 + 3, 1, __LINE__);
+  expect_peek(model, 9, 1, 3, 0x70 + 3, 1, __LINE__);
+
+  /* nf 3 at EMUL 1/2: one register a field, the upper group of each closed */
+  request = plain(model, 0, 7, 16);
+  add_dest(&request, 16, 0);
+  segment_request(&request, 3);
+  tag = issue(model, &request);
+  for (field = 0; field < 3; field++) {
+    CHECK_CODE(write_fill(model, tag, field * 2 + 1, 0, 1, -1),
+               field < 2 ? DVR_ERR_CLOSED : DVR_ERR_RANGE);
+    CHECK_CODE(write_fill(model, tag, field * 2, 0x20 + field, 1, -1), 0);
+  }
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+  for (field = 0; field < 3; field++) {
+    expect_peek(model, 16 + field, 0, 5, 0x20 + field + 5, 1, __LINE__);
+    expect_peek(model, 16 + field, 1, 5, seeded(model, 16 + field, 1, 5), 1,
+                __LINE__);
+  }
+
+  /* nf 2 at EMUL 4: fields v24 to v27 and v28 to v31 */
+  request = plain(model, 0, 2, 128);
+  add_dest(&request, 24, 0);
+  segment_request(&request, 2);
+  CHECK(dvr_core_undo_need_fields(model, 24, 0, 7, 2, 8) == 4,
+        "EMUL 4 fields need %d entries",
+        dvr_core_undo_need_fields(model, 24, 0, 7, 2, 8));
+  tag = issue(model, &request);
+  for (group = 0; group < 16; group++) {
+    CHECK_CODE(write_fill(model, tag, group, group * 16, 1, -1), 0);
+  }
+  CHECK_CODE(write_fill(model, tag, 16, 0, 1, -1), DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_commit(model, tag), 0);
+  expect_fields(model, 24, 2, 4, 8, 0, __LINE__);
+
+  /* vs3 of nf 3 is read segment-first */
+  request = plain(model, 0, 0, 32);
+  add_source(&request, 2, 8, 0);
+  segment_request(&request, 3);
+  reader = issue(model, &request);
+  CHECK_CODE(dvr_core_read(model, reader, 2, 1, data, flags), DVR_ERR_ORDER);
+  for (step = 0; step < 6; step++) {
+    CHECK(dvr_core_next_group(model, reader, 2) == order[step],
+          "next group %d at step %d", dvr_core_next_group(model, reader, 2),
+          step);
+    if (step == 2) {
+      CHECK_CODE(dvr_core_read(model, reader, 2, 1, data, flags),
+                 DVR_ERR_ORDER);
+    }
+    CHECK_CODE(dvr_core_read(model, reader, 2, order[step], data, flags), 0);
+    seen[order[step]] = data[3];
+  }
+  CHECK(seen[0] == 0x13 && seen[1] == 0x63 && seen[2] == 0x33 &&
+            seen[3] == 0x73 && seen[4] == seeded(model, 10, 0, 3) &&
+            seen[5] == seeded(model, 10, 1, 3),
+        "segment reads saw %02x %02x %02x %02x %02x %02x", seen[0], seen[1],
+        seen[2], seen[3], seen[4], seen[5]);
+  CHECK(dvr_core_next_group(model, reader, 2) == -1, "read to its end");
+  CHECK_CODE(dvr_core_read(model, reader, 2, 5, data, flags), DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_read(model, reader, 2, 6, data, flags), DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_commit(model, reader), 0);
+  CHECK(!dvr_core_slot_busy(model, reader), "store left in flight");
+
+  /* RAW and WAR on every field */
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 8, 0);
+  segment_request(&request, 2);
+  writer = issue(model, &request);
+  request = plain(model, 0, 0, 32);
+  add_source(&request, 1, 9, 0);
+  reader = issue(model, &request);
+  CHECK_CODE(write_fill(model, writer, 2, 0x40, 1, 0), 0);
+  CHECK_CODE(dvr_core_read(model, reader, 1, 0, data, flags), 0);
+  CHECK(dvr_core_errors(model) == 0, "closed field flagged");
+  CHECK(data[0] == 0x40, "reader missed field 1");
+  CHECK_CODE(dvr_core_read(model, reader, 1, 1, data, flags), 0);
+  CHECK(dvr_core_errors(model) == 1, "RAW on field 1 not flagged");
+  CHECK_CODE(dvr_core_kill(model, writer, 0, 0), 0);
+  /* WAR holds every group of vs3 from g of its next group on */
+  request = plain(model, 0, 0, 32);
+  add_source(&request, 2, 8, 0);
+  segment_request(&request, 2);
+  reader = issue(model, &request);
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 8, 0);
+  writer = issue(model, &request);
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 9, 0);
+  tag = issue(model, &request);
+  CHECK_CODE(dvr_core_read(model, reader, 2, 0, data, flags), 0);
+  CHECK_CODE(dvr_core_read(model, reader, 2, 2, data, flags), 0);
+  CHECK_CODE(write_fill(model, writer, 0, 0, 1, 0), 0);
+  CHECK(dvr_core_errors(model) == 1, "write below the next group flagged");
+  CHECK_CODE(write_fill(model, writer, 1, 0, 1, 0), 0);
+  CHECK(dvr_core_errors(model) == 2, "WAR on field 0 not flagged");
+  CHECK_CODE(write_fill(model, tag, 0, 0, 1, 0), 0);
+  CHECK(dvr_core_errors(model) == 3, "WAR on a read group of field 1 not flagged");
+  CHECK_CODE(dvr_core_read(model, reader, 2, 1, data, flags), 0);
+  CHECK_CODE(dvr_core_read(model, reader, 2, 3, data, flags), 0);
+  CHECK_CODE(write_fill(model, tag, 1, 0, 1, 0), 0);
+  CHECK(dvr_core_errors(model) == 3, "write after the last read flagged");
+  CHECK_CODE(dvr_core_kill(model, reader, 0, 0), 0);
+
+  /* a fault at segment 5 keeps segments 0 to 4 of both fields */
+  request = plain(model, 2, 0, 8);
+  add_dest(&request, 12, 2);
+  segment_request(&request, 2);
+  seed(model, 12, 1);
+  request.tag = dvr_core_expected_tag(model);
+  tag = issue(model, &request);
+  for (group = 0; group < 4; group++) {
+    CHECK_CODE(write_fill(model, tag, group, 0x40 + group * 16, 1, -1), 0);
+  }
+  CHECK_CODE(dvr_core_kill(model, tag, 1, 8), DVR_ERR_KILL);
+  CHECK_CODE(dvr_core_kill(model, tag, 1, 5), 0);
+  for (field = 0; field < 2; field++) {
+    for (byte = 0; byte < 16; byte++) {
+      int high = 0x40 + (field * 2 + 1) * 16 + byte;
+      expect_peek(model, 12 + field, 0, byte, 0x40 + field * 32 + byte, 1,
+                  __LINE__);
+      expect_peek(model, 12 + field, 1, byte,
+                  byte < 4 ? high : seeded(model, 12 + field, 1, byte), 1,
+                  __LINE__);
+    }
+  }
+  CHECK(dvr_core_in_flight(model) == 0, "faulted segment load in flight");
+  CHECK(dvr_core_undo_live(model) == 0, "live entries after the fault");
+
+  /* REFUSALS */
+  request = plain(model, 0, 1, 64);
+  add_dest(&request, 8, 0);
+  segment_request(&request, 5);
+  refuse(model, &request, DVR_ERR_EMUL, __LINE__);
+  request = plain(model, 0, 1, 64);
+  add_dest(&request, 9, 0);
+  segment_request(&request, 2);
+  refuse(model, &request, DVR_ERR_ALIGN, __LINE__);
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 28, 0);
+  segment_request(&request, 5);
+  refuse(model, &request, DVR_ERR_ALIGN, __LINE__);
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 8, 0);
+  add_source(&request, 2, 16, 0);
+  segment_request(&request, 2);
+  refuse(model, &request, DVR_ERR_OPERAND, __LINE__);
+  request = plain(model, 0, 1, 64);
+  add_dest(&request, 9, 0);
+  add_source(&request, 2, 16, 0);
+  segment_request(&request, 2);
+  refuse(model, &request, DVR_ERR_ALIGN, __LINE__);
+  request = plain(model, 0, 0, 32);
+  add_source(&request, 2, 16, 0);
+  request.src_xlane = 4;
+  segment_request(&request, 2);
+  refuse(model, &request, DVR_ERR_OPERAND, __LINE__);
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 30, 0);
+  request.vd_elem0 = 1;
+  segment_request(&request, 3);
+  refuse(model, &request, DVR_ERR_ALIGN, __LINE__);
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 25, 4);
+  segment_request(&request, 8);
+  refuse(model, &request, DVR_ERR_ALIGN, __LINE__);
+  request = plain(model, 0, 0, 32);
+  add_source(&request, 2, 30, 0);
+  segment_request(&request, 3);
+  refuse(model, &request, DVR_ERR_ALIGN, __LINE__);
+
+  /* nf 8 at EMUL 1 from v24 fits, and nf 1 keeps vd and vs3 */
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 24, 0);
+  segment_request(&request, 8);
+  tag = issue(model, &request);
+  CHECK_CODE(dvr_core_kill(model, tag, 0, 0), 0);
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 8, 0);
+  add_source(&request, 2, 8, 0);
+  tag = issue(model, &request);
+  CHECK_CODE(dvr_core_kill(model, tag, 0, 0), 0);
+  CHECK(dvr_core_errors(model) == 3, "unexpected ordering errors");
+  dvr_core_free(model);
+}
+
 int main(void) {
   test_config();
   test_body();
@@ -1747,6 +2003,7 @@ int main(void) {
   test_stage();
   test_xlane();
   test_window();
+  test_segments();
 
   if (failures > 0) {
     fprintf(stderr, "%d of %d checks failed\n", failures, checks);

@@ -226,6 +226,7 @@ package dvr_tb_pkg;
     int vd_reg;
     int vd_eew;
     int vd_elem0;
+    int nf = 1;  // fields of the destination and vs3
     bit manual;
     int intent = -1;
     int exp_err;
@@ -272,7 +273,7 @@ package dvr_tb_pkg;
 
     function string text();
       return $sformatf(
-          "kind %0d tag %0d seq %0d sew %0d lmul %0d vl %0d vstart %0d vm %0d src_en %0d%0d%0d regs %0d/%0d/%0d eew %0d/%0d/%0d elem0 %0d%0d%0d vd_en %0d reg %0d eew %0d elem0 %0d",
+          "kind %0d tag %0d seq %0d sew %0d lmul %0d vl %0d vstart %0d vm %0d src_en %0d%0d%0d regs %0d/%0d/%0d eew %0d/%0d/%0d elem0 %0d%0d%0d vd_en %0d reg %0d eew %0d elem0 %0d nf %0d",
           kind,
           tag,
           seq,
@@ -296,7 +297,8 @@ package dvr_tb_pkg;
           vd_en,
           vd_reg,
           vd_eew,
-          vd_elem0
+          vd_elem0,
+          nf
       );
     endfunction
 
@@ -320,6 +322,7 @@ package dvr_tb_pkg;
       c.vd_reg = vd_reg;
       c.vd_eew = vd_eew;
       c.vd_elem0 = vd_elem0;
+      c.nf = nf;
       c.en_full_pct = en_full_pct;
       c.split_pct = split_pct;
       c.ld_lat_min = ld_lat_min;
@@ -1614,7 +1617,8 @@ package dvr_tb_pkg;
           ins.vd_en,
           ins.vd_reg,
           ins.vd_eew,
-          ins.vd_elem0
+          ins.vd_elem0,
+          ins.nf - 1
       );
       ins.tag = exp_tag;
       ins.exp_err = err;

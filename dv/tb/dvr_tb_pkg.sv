@@ -198,6 +198,23 @@ package dvr_tb_pkg;
     return most;
   endfunction
 
+  // RES_SPAN(S): S consecutive whole registers from any base
+  int res_span_table[9] = '{default: -1};
+
+  function automatic int res_span(int regs);
+    int most;
+    int need;
+    if (res_span_table[regs] >= 0) return res_span_table[regs];
+    most = 0;
+    for (int b = 0; b + regs <= cfg_nregs; b++) begin
+      need = sub_log_need(b, 0, regs * cfg_wpr - 1);
+      if (need > most) most = need;
+    end
+    if (most > undo_sub_depth()) most = undo_sub_depth();
+    res_span_table[regs] = most;
+    return most;
+  endfunction
+
   typedef class seq_c;
   typedef class port_c;
   typedef class core_c;
@@ -243,11 +260,19 @@ package dvr_tb_pkg;
     bit no_fault;
     int trap_at = -1;
 
-    // bodies of vs1, vs2, vs3, mask and the destination
+    // bodies of vs1, vs2, vs3, mask and the destination, each from its
+    // first group to the last field's last for a segment operand
     int lo[4];
     int hi[4];
     int dlo;
     int dhi;
+
+    // body of one field, field count and groups from one field to the next,
+    // at 4 for the destination
+    int field_lo[5];
+    int field_hi[5];
+    int fields[5];
+    int field_step[5];
     int nb;
     int beat_left[];
     data_t beat_acc[];
@@ -351,7 +376,6 @@ package dvr_tb_pkg;
           lo[o] = vstart * e / cfg_dlen;
           hi[o] = (vl * e + cfg_dlen - 1) / cfg_dlen - 1;
         end
-        if (hi[o] - lo[o] + 1 > nb) nb = hi[o] - lo[o] + 1;
       end
       dlo = 0;
       dhi = -1;
@@ -364,7 +388,55 @@ package dvr_tb_pkg;
           dhi = (vl * e + cfg_dlen - 1) / cfg_dlen - 1;
         end
       end
-      if (dhi - dlo + 1 > nb) nb = dhi - dlo + 1;
+
+      // segment fields
+      for (int o = 0; o < 5; o++) begin
+        field_lo[o] = (o == 4) ? dlo : lo[o];
+        field_hi[o] = (o == 4) ? dhi : hi[o];
+        fields[o] = 1;
+        field_step[o] = cfg_ngrp;
+        if (nf > 1 && (o == 2 || o == 4) && field_hi[o] >= field_lo[o]) begin
+          fields[o] = nf;
+          field_step[o] = (o == 4) ? field_regs(vd_eew, vd_elem0) * cfg_wpr :
+              field_regs(src_eew[2], src_elem0[2]) * cfg_wpr;
+          if (o == 4) dhi = (nf - 1) * field_step[o] + field_hi[o];
+          else hi[o] = (nf - 1) * field_step[o] + field_hi[o];
+        end
+        if (seq_len(o) > nb) nb = seq_len(o);
+      end
+    endfunction
+
+    // registers of one field, max(1, EMUL)
+    function int field_regs(int code, int elem0);
+      int l;
+      if (code == 4 || elem0 != 0) return 1;
+      l = ((vlmul < 4) ? vlmul : vlmul - 8) + code - vsew;
+      return (l > 0) ? 1 << l : 1;
+    endfunction
+
+    // Groups of an operand (4 for the destination) in the order they are
+    // read, segment-first for a segment operand.
+    function int seq_len(int o);
+      if (field_hi[o] < field_lo[o]) return 0;
+      return (field_hi[o] - field_lo[o] + 1) * fields[o];
+    endfunction
+
+    function int seq_group(int o, int k);
+      return (k % fields[o]) * field_step[o] + field_lo[o] + k / fields[o];
+    endfunction
+
+    function bit in_body(int o, int group);
+      int inner;
+      inner = group % field_step[o];
+      return group >= 0 && group / field_step[o] < fields[o] && inner >= field_lo[o] &&
+          inner <= field_hi[o];
+    endfunction
+
+    // Groups between the bodies of the fields are closed at issue, and the
+    // ordering checks count them as read and closed long before.
+    function void close_gaps();
+      for (int j = dlo; j <= dhi; j++) if (!in_body(4, j)) closed[j] = -1;
+      for (int j = lo[2]; j <= hi[2]; j++) if (!in_body(2, j)) granted[2*65536+j] = -1;
     endfunction
 
     // register word (row and bank address) of group J of an operand
@@ -403,12 +475,12 @@ package dvr_tb_pkg;
     function void emit();
       int len;
       int wbeat;
-      len = dhi - dlo + 1;
+      len = seq_len(4);
       while (next_beat < nb && beat_left[next_beat] == 0) begin
         while (next_dest < len) begin
           wbeat = ((next_dest + 1) * nb + len - 1) / len - 1;
           if (wbeat != next_beat) break;
-          owner.send_write(this, dlo + next_dest, beat_acc[next_beat] ^ salt);
+          owner.send_write(this, seq_group(4, next_dest), beat_acc[next_beat] ^ salt);
           next_dest++;
         end
         next_beat++;
@@ -421,6 +493,7 @@ package dvr_tb_pkg;
       int lmul;
       int e;
       int most;
+      if (nf > 1) return seg_bound();
       if (vill != 0 || vsew > 3 || vlmul == 4 || vd_eew > 4) begin
         most = 0;
         for (int k = -3; k <= 3; k++) if (res_bound(k) > most) most = res_bound(k);
@@ -430,6 +503,19 @@ package dvr_tb_pkg;
       lmul = (vlmul < 4) ? vlmul : vlmul - 8;
       e = lmul + vd_eew - vsew;
       return (e < -3 || e > 3) ? -1 : res_bound(e);
+    endfunction
+
+    // RES_SPAN(nf x M) of a segment destination, RES_SPAN(8) for an illegal
+    // vtype or EEW code or a span past eight registers
+    function int seg_bound();
+      int e;
+      int span;
+      if (vill != 0 || vsew > 3 || vlmul == 4 || vd_eew > 4) return res_span(8);
+      if (vd_elem0 != 0 || vd_eew == 4) return res_span(nf);
+      e = ((vlmul < 4) ? vlmul : vlmul - 8) + vd_eew - vsew;
+      if (e > 3) return res_span(8);
+      span = nf * ((e > 0) ? 1 << e : 1);
+      return res_span((span > 8) ? 8 : span);
     endfunction
 
     function mask_t pick_en();
@@ -1404,10 +1490,10 @@ package dvr_tb_pkg;
       end
       for (int b = 0; b < ins.nb; b++) begin
         for (int o = 0; o < 4; o++) begin
-          len = ins.hi[o] - ins.lo[o] + 1;
+          len = ins.seq_len(o);
           if (len <= 0 || k[o] >= len) continue;
           if (k[o] * ins.nb / len != b) continue;
-          rp[port_of[o]].push(ins, o, ins.lo[o] + k[o], b);
+          rp[port_of[o]].push(ins, o, ins.seq_group(o, k[o]), b);
           ins.beat_left[b]++;
           ins.reads_left++;
           k[o]++;
@@ -1438,15 +1524,17 @@ package dvr_tb_pkg;
   function automatic void load_dispatch(instr_c ins, port_c ld);
     int lat;
     int per_group;
+    int g;
     wr_item_c w;
     ins.bodies();
     ins.next_beat = ins.nb;
     per_group = cfg_dlen / eew_bits(ins.vd_eew);
-    for (int g = ins.dlo; g <= ins.dhi; g++) begin
+    for (int k = 0; k < ins.seq_len(4); k++) begin
+      g = ins.seq_group(4, k);
       lat = ins.ld_group_lat.exists(g) ? ins.ld_group_lat[g] :
           rnd_range(ins.ld_lat_min, ins.ld_lat_max);
       w = make_write(ins, g, rand_data(), ins.issue_cycle + lat);
-      if (ins.trap_at >= 0) trim_write(w, g * per_group, ins.trap_at);
+      if (ins.trap_at >= 0) trim_write(w, (g % ins.field_step[4]) * per_group, ins.trap_at);
       ld.add(w);
     end
     ins.check_finish();
@@ -1623,6 +1711,7 @@ package dvr_tb_pkg;
       ins.tag = exp_tag;
       ins.exp_err = err;
       ins.bodies();
+      if (err == 0) ins.close_gaps();
       ins.seq = seq_next++;
       ins.issue_cycle = now;
       ins.commit_at = now +
@@ -2080,17 +2169,22 @@ package dvr_tb_pkg;
         end
     endfunction
 
-    // A load faults at the first element of its lowest open group, so every
-    // group below the element is closed. Its returns stop from here on.
+    // A load faults at the first element of its lowest open group, in any
+    // field, so every group below the element is closed in every field. Its
+    // returns stop from here on.
     function void pick_fault();
       instr_c x;
       int g;
+      int j;
       int element;
       x = oldest_uncommitted();
       if (x == null || x.kind != K_LOAD || x.exp_err != 0 || x.manual || x.spec_eff == 0) return;
-      g = x.dlo;
-      while (g <= x.dhi && x.closed.exists(g)) g++;
-      if (g > x.dhi) return;
+      g = -1;
+      for (int k = 0; k < x.seq_len(4); k++) begin
+        j = x.seq_group(4, k);
+        if (!x.closed.exists(j) && (g < 0 || j % x.field_step[4] < g)) g = j % x.field_step[4];
+      end
+      if (g < 0) return;
       element = g * cfg_dlen / eew_bits(x.vd_eew);
       request_kill(x, 1, (element < x.vstart) ? x.vstart : element);
     endfunction

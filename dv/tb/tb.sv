@@ -45,6 +45,7 @@ module tb #(
   logic [REG_W-1:0] s_iss_vd_reg = '0;
   logic [2:0] s_iss_vd_eew = '0;
   logic s_iss_vd_elem0 = 1'b0;
+  logic [2:0] s_iss_nf = '0;
 
   // COMMIT AND KILL
   logic s_cmt_valid = 1'b0;
@@ -303,6 +304,7 @@ module tb #(
         s_iss_vd_reg <= REG_W'(ins.vd_reg);
         s_iss_vd_eew <= 3'(ins.vd_eew);
         s_iss_vd_elem0 <= ins.vd_elem0[0];
+        s_iss_nf <= 3'(ins.nf - 1);
       end
 
       // commit and kill
@@ -1504,6 +1506,7 @@ module tb #(
   `include "tests_wrport.svh"
   `include "tests_rate.svh"
   `include "tests_cov.svh"
+  `include "tests_seg.svh"
 
   // RUN
   initial begin
@@ -1583,6 +1586,12 @@ module tb #(
       "cov_xlane_ports": test_cov_xlane_ports();
       "cov_xlane_reset": test_cov_xlane_reset();
       "cov_merge": test_cov_merge();
+      "seg_fields": test_seg_fields();
+      "seg_emul4": test_seg_emul4();
+      "seg_fraction": test_seg_fraction();
+      "seg_fault": test_seg_fault();
+      "seg_kill": test_seg_kill();
+      "seg_errors": test_seg_errors();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

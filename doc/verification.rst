@@ -632,8 +632,19 @@ its ceiling and EMUL past 8 or below 1/8 in ``dvr_spec.v``.
 The six cover properties and 88 of the 89 bins were hit. The one missed, a
 read that merges two or more queued writes to its row, was hit before saves
 moved into their write's bank cycle. A queue now holds two writes to one row
-only behind a save that lost its bank, and no run of the list reaches that,
-so the bin is excluded with this reason until a directed test is written.
+only behind a save that lost its bank, and no random run reaches that.
+
+The directed test ``cov_merge`` reaches the bin another way. It kills a
+crowd of speculative writers of one bank, so that the restores of that bank
+go ahead of its queued writes, and offers the parts of an older,
+non-speculative writer of a word in the same bank in the kill cycle. They
+enter the queue after rollback done, behind the restores, and a reader of
+the word issued before the kill is granted while they wait. Its read
+responses and the register state are checked against the model. In
+Verilator, ``python3 dv/coverage/run.py tb/cov_merge/small/1`` counted the
+bin in 4 cycles, one in each of the test's rounds, so the exclusion was dropped and the
+run is named in ``dv/coverage/runs.txt``. The whole ``make coverage`` was
+not rerun.
 
 An earlier run of the whole test list, before the long runs at large and
 wide were left out, took 33.4 minutes with the machine loaded, and its

@@ -1737,6 +1737,7 @@ package dvr_tb_pkg;
       if (faulted[i].tag == ins.tag) faulted.delete(i);
       inflight.push_back(ins);
       iss_count++;
+      if (err == 0 && ins.nf > 1) seg_issued++;
       last_progress = now;
 
       // A destination no sub-log can hold is killed at once and sent again
@@ -3066,6 +3067,11 @@ package dvr_tb_pkg;
   endfunction
 
   // RANDOM INSTRUCTIONS
+  // Share of random loads and stores drawn as segment operands. Nothing is
+  // drawn for it at 0, so the other draws of a seed stay as they were.
+  int seg_pct = 0;
+  int seg_issued;
+
   function automatic int emul_regs(int emul_log2);
     return (emul_log2 > 0) ? (1 << emul_log2) : 1;
   endfunction
@@ -3074,6 +3080,13 @@ package dvr_tb_pkg;
     int n;
     n = emul_regs(emul_log2);
     return rnd_range(0, 32 / n - 1) * n;
+  endfunction
+
+  // base of nf fields that ends at v31 or below
+  function automatic int seg_reg(int emul_log2, int nf);
+    int n;
+    n = emul_regs(emul_log2);
+    return rnd_range(0, (32 - nf * n) / n) * n;
   endfunction
 
   function automatic bit overlap(int a, int na, int b, int nb);
@@ -3190,16 +3203,21 @@ package dvr_tb_pkg;
         K_LOAD, K_STORE: begin
           e = rnd_range(0, maxs);
           emul = l + e - sew;
+          i.nf = 1;
           if (emul < -3 || emul > 3) begin
             ok = 0;
-          end else if (kind == K_LOAD) begin
-            i.vd_en  = 1;
-            i.vd_eew = e;
-            i.vd_reg = pick_reg(emul);
           end else begin
-            i.src_en[2]  = 1;
-            i.src_eew[2] = e;
-            i.src_reg[2] = pick_reg(emul);
+            if (seg_pct > 0 && emul_regs(emul) < 8 && chance(seg_pct))
+              i.nf = rnd_range(2, 8 / emul_regs(emul));
+            if (kind == K_LOAD) begin
+              i.vd_en  = 1;
+              i.vd_eew = e;
+              i.vd_reg = (i.nf > 1) ? seg_reg(emul, i.nf) : pick_reg(emul);
+            end else begin
+              i.src_en[2]  = 1;
+              i.src_eew[2] = e;
+              i.src_reg[2] = (i.nf > 1) ? seg_reg(emul, i.nf) : pick_reg(emul);
+            end
           end
         end
         default: ;

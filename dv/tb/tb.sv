@@ -1513,6 +1513,7 @@ module tb #(
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("seg_pct=%d", seg_pct));
     cfg_vlen = VLEN;
     cfg_lanes = LANES;
     cfg_banks = BANKS;
@@ -1592,6 +1593,8 @@ module tb #(
       "seg_fault": test_seg_fault();
       "seg_kill": test_seg_kill();
       "seg_errors": test_seg_errors();
+      "random_seg": test_random_seg();
+      "random_spec_seg": test_random_spec_seg();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

@@ -339,3 +339,22 @@
     env.core.hold_commit = 0;
     wait_idle("segment port errors");
   endtask
+
+  // The random mixes with a quarter of the loads and stores drawn as segment
+  // operands, and a report of how many were taken.
+  function automatic void seg_count_report(string test);
+    $display("CHECK %s %s: %0d segment loads and stores issued", test, cfg_name, seg_issued);
+    if (seg_issued == 0) fail($sformatf("%s: no segment load or store issued", test));
+  endfunction
+
+  task automatic test_random_seg();
+    seg_pct = 25;
+    test_random();
+    seg_count_report("random_seg");
+  endtask
+
+  task automatic test_random_spec_seg();
+    seg_pct = 25;
+    test_random_spec();
+    seg_count_report("random_spec_seg");
+  endtask

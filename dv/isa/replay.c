@@ -17,7 +17,9 @@ enum operation {
   OP_VWADD,
   OP_VMSEQ,
   OP_VMV_S_X,
-  OP_LOAD_FF
+  OP_LOAD_FF,
+  OP_SEG_LOAD,
+  OP_SEG_STORE
 };
 
 /* FIELDS OF ONE PROGRAM OUTPUT */
@@ -26,6 +28,8 @@ typedef struct {
   unsigned long vlenb;
   enum operation op;
   int load_eew_code;
+  int nf;           /* fields of a segment load or store, 1 otherwise */
+  int first_fault;  /* a segment load that stops at the first fault */
   int vd;
   int vs2;
   int vs1;
@@ -39,6 +43,7 @@ typedef struct {
   unsigned long mapped;
   uint8_t mem[MEM_BYTES];
   unsigned long mem_bytes;
+  uint8_t stored[MEM_BYTES];  /* memory after a segment store */
   uint8_t in[FILE_BYTES];
   uint8_t out[FILE_BYTES];
   uint32_t in_seen;
@@ -58,6 +63,7 @@ typedef struct {
 #define SEEN_MEM 0x200u
 #define SEEN_DONE 0x400u
 #define SEEN_NAME 0x800u
+#define SEEN_STORED 0x1000u
 
 /* Derived from vtype and the case */
 typedef struct {
@@ -71,7 +77,11 @@ typedef struct {
   int src_code;    /* EEW code of vs1 and vs2 */
   int dest_code;
   int dest_bytes;  /* 0 for the mask layout */
+  int field_regs;  /* max(1, EMUL) of a segment operand */
 } replay_plan;
+
+/* vs3 as a segment store read it through the model */
+static uint8_t store_image[FILE_BYTES];
 
 static isa_case current;
 static char failure[512];
@@ -142,6 +152,41 @@ static int parse_register(const char *text, int *reg) {
   return 0;
 }
 
+/* vle<EEW>ff.v, vlseg<NF>e<EEW>.v, vlseg<NF>e<EEW>ff.v or vsseg<NF>e<EEW>.v */
+static int parse_memory_op(const char *name) {
+  int code;
+  int nf;
+
+  for (code = 0; code < 4; code++) {
+    for (nf = 1; nf <= 8; nf++) {
+      char text[32];
+      snprintf(text, sizeof(text), "vle%dff.v", 8 << code);
+      if (nf == 1 && strcmp(name, text) == 0) {
+        current.op = OP_LOAD_FF;
+      }
+      snprintf(text, sizeof(text), "vlseg%de%d.v", nf, 8 << code);
+      if (nf > 1 && strcmp(name, text) == 0) {
+        current.op = OP_SEG_LOAD;
+      }
+      snprintf(text, sizeof(text), "vlseg%de%dff.v", nf, 8 << code);
+      if (nf > 1 && strcmp(name, text) == 0) {
+        current.op = OP_SEG_LOAD;
+        current.first_fault = 1;
+      }
+      snprintf(text, sizeof(text), "vsseg%de%d.v", nf, 8 << code);
+      if (nf > 1 && strcmp(name, text) == 0) {
+        current.op = OP_SEG_STORE;
+      }
+      if (current.op != OP_NONE) {
+        current.load_eew_code = code;
+        current.nf = nf;
+        return 0;
+      }
+    }
+  }
+  return -1;
+}
+
 /* op NAME VD [VS2 VS1 | x | mem] vm VM */
 static int parse_op(char *rest) {
   char *words[7];
@@ -158,6 +203,7 @@ static int parse_op(char *rest) {
   }
   current.vs2 = -1;
   current.vs1 = -1;
+  current.nf = 1;
 
   if (count == 6 && strcmp(words[0], "vadd.vv") == 0) {
     current.op = OP_VADD;
@@ -169,19 +215,9 @@ static int parse_op(char *rest) {
              strcmp(words[2], "x") == 0) {
     current.op = OP_VMV_S_X;
   } else if (count == 5 && strcmp(words[2], "mem") == 0) {
-    int code;
-    for (code = 0; code < 4; code++) {
-      char name[16];
-      snprintf(name, sizeof(name), "vle%dff.v", 8 << code);
-      if (strcmp(words[0], name) == 0) {
-        break;
-      }
-    }
-    if (code == 4) {
+    if (parse_memory_op(words[0])) {
       return -1;
     }
-    current.op = OP_LOAD_FF;
-    current.load_eew_code = code;
   } else {
     return -1;
   }
@@ -274,6 +310,10 @@ static int parse_line(char *line) {
     current.seen |= SEEN_MEM;
     return parse_bytes(rest, current.mem, current.mem_bytes);
   }
+  if (strcmp(line, "stored") == 0 && (current.seen & SEEN_MEM)) {
+    current.seen |= SEEN_STORED;
+    return parse_bytes(rest, current.stored, current.mem_bytes);
+  }
 
   /* REGISTER LINES */
   if ((strcmp(line, "in") == 0 || strcmp(line, "out") == 0) &&
@@ -337,12 +377,17 @@ static int read_case(const char *path) {
   if (current.op == OP_VMV_S_X) {
     need |= SEEN_SCALAR;
   }
-  if (current.op == OP_LOAD_FF) {
+  if (current.op == OP_LOAD_FF ||
+      (current.op == OP_SEG_LOAD && current.first_fault)) {
     need |= SEEN_MAPPED | SEEN_MEM;
+  } else if (current.op == OP_SEG_LOAD) {
+    need |= SEEN_MEM;
+  } else if (current.op == OP_SEG_STORE) {
+    need |= SEEN_MEM | SEEN_STORED;
   }
   if ((current.seen & need) != need || current.in_seen != 0xffffffffu ||
       current.out_seen != 0xffffffffu) {
-    fail("output incomplete (fields %03x of %03x, in %08x, out %08x)",
+    fail("output incomplete (fields %04x of %04x, in %08x, out %08x)",
          current.seen & need, need, current.in_seen, current.out_seen);
     return -1;
   }
@@ -381,8 +426,9 @@ static int64_t sign_extend(uint64_t value, int bits) {
   return (int64_t)value;
 }
 
-/* Result of one active body element at the destination EEW */
-static uint64_t result_element(const replay_plan *plan, unsigned long element) {
+/* Result of one active body element of a field at the destination EEW */
+static uint64_t result_element(const replay_plan *plan, unsigned long element,
+                               int field) {
   int bytes = plan->sew / 8;
   uint64_t a;
   uint64_t b;
@@ -402,12 +448,14 @@ static uint64_t result_element(const replay_plan *plan, unsigned long element) {
       return a == b;
     case OP_VMV_S_X:
       return current.scalar;
-    case OP_LOAD_FF: {
+    case OP_LOAD_FF:
+    case OP_SEG_LOAD: {
       uint64_t value = 0;
       int size = plan->dest_bytes;
+      unsigned long offset = (element * current.nf + field) * size;
       int index;
       for (index = size - 1; index >= 0; index--) {
-        value = (value << 8) | current.mem[element * size + index];
+        value = (value << 8) | current.mem[offset + index];
       }
       return value;
     }
@@ -465,6 +513,8 @@ static int make_plan(replay_plan *plan) {
       plan->dest_code = DVR_EEW_1;
       break;
     case OP_LOAD_FF:
+    case OP_SEG_LOAD:
+    case OP_SEG_STORE:
       plan->dest_code = current.load_eew_code;
       break;
     default:
@@ -472,11 +522,28 @@ static int make_plan(replay_plan *plan) {
       return -1;
   }
   plan->dest_bytes = plan->dest_code == DVR_EEW_1 ? 0 : 1 << plan->dest_code;
+  plan->field_regs = 1;
+  if (plan->lmul_log + plan->dest_code - plan->vsew > 0) {
+    plan->field_regs = 1 << (plan->lmul_log + plan->dest_code - plan->vsew);
+  }
+
+  /* A segment access moves nf fields of every element in the body */
+  if ((current.op == OP_SEG_LOAD && !current.first_fault) ||
+      current.op == OP_SEG_STORE) {
+    if (current.mem_bytes != (unsigned long)requested * current.nf *
+                                 (unsigned long)plan->dest_bytes) {
+      fail("segment case with %lu memory bytes for %ld segments",
+           current.mem_bytes, requested);
+      return -1;
+    }
+  }
 
   /* First active element past the mapped page ends the load */
-  if (current.op == OP_LOAD_FF) {
+  if (current.op == OP_LOAD_FF ||
+      (current.op == OP_SEG_LOAD && current.first_fault)) {
     if (current.vstart != 0 ||
-        current.mem_bytes != current.mapped * (unsigned long)plan->dest_bytes) {
+        current.mem_bytes != current.mapped * current.nf *
+                                 (unsigned long)plan->dest_bytes) {
       fail("load case with vstart %lu or %lu memory bytes for %lu elements",
            current.vstart, current.mem_bytes, current.mapped);
       return -1;
@@ -573,6 +640,11 @@ static void build_request(const replay_plan *plan, dvr_issue_request *request,
   request->vl = plan->issue_vl;
   request->vstart = (int)current.vstart;
   request->vm = current.vm;
+  request->nf = current.nf - 1;
+  if (current.op == OP_SEG_STORE) {
+    add_source(request, DVR_OPND_VS3, current.vd, plan->dest_code);
+    return;
+  }
   request->vd_en = 1;
   request->vd_reg = current.vd;
   request->vd_eew = plan->dest_code;
@@ -603,24 +675,21 @@ static int read_operands(dvr_core *model, int tag,
   for (index = 0; index < 4; index++) {
     int opnd = operands[index];
     int reg = opnd == DVR_OPND_MASK ? 0 : request->src_reg[opnd];
-    int first;
-    int last;
     int group;
     if (opnd == DVR_OPND_MASK ? request->vm
                               : !((request->src_en >> opnd) & 1)) {
       continue;
     }
-    if (step(model, dvr_core_body(model, tag, opnd, &first, &last),
-             "a body query")) {
-      return -1;
-    }
-    for (group = first; group <= last; group++) {
-      const uint8_t *expected =
-          current.in + (size_t)reg * current.vlenb + (size_t)group * dbytes;
+
+    /* The model gives the order, segment-first for a segment vs3 */
+    while ((group = dvr_core_next_group(model, tag, opnd)) >= 0) {
+      size_t offset = (size_t)reg * current.vlenb + (size_t)group * dbytes;
+      const uint8_t *expected = current.in + offset;
       if (step(model, dvr_core_read(model, tag, opnd, group, data, known),
                "a read")) {
         return -1;
       }
+      memcpy(store_image + offset, data, (size_t)dbytes);
       if (memcmp(data, expected, (size_t)dbytes) != 0 ||
           memchr(known, 0, (size_t)dbytes)) {
         fail("operand %d group %d read back differs from the input", opnd,
@@ -636,7 +705,7 @@ static int read_operands(dvr_core *model, int tag,
 static uint8_t poison(int byte) { return (uint8_t)(0xa5 ^ byte); }
 
 static void group_data(const replay_plan *plan, int dbytes, int group,
-                       uint8_t data[DVR_MAX_DBYTES],
+                       int field, uint8_t data[DVR_MAX_DBYTES],
                        uint8_t enables[DVR_MAX_ENABLE_BYTES]) {
   unsigned long vstart = current.vstart;
   unsigned long issue_vl = (unsigned long)plan->issue_vl;
@@ -657,7 +726,7 @@ static void group_data(const replay_plan *plan, int dbytes, int group,
         if (element >= vstart && element < issue_vl &&
             active(element)) {
           value = (uint8_t)((value & ~(1u << bit)) |
-                            (result_element(plan, element) << bit));
+                            (result_element(plan, element, field) << bit));
         }
       }
       if (position * 8 + 7 < vstart || position * 8 >= issue_vl) {
@@ -675,7 +744,7 @@ static void group_data(const replay_plan *plan, int dbytes, int group,
     unsigned long element = position / plan->dest_bytes;
     int slot = (int)(element % (unsigned long)(dbytes / plan->dest_bytes));
     int shift = 8 * (int)(position % plan->dest_bytes);
-    int load_done = current.op != OP_LOAD_FF ||
+    int load_done = (current.op != OP_LOAD_FF && current.op != OP_SEG_LOAD) ||
                     element < (unsigned long)plan->final_vl;
     int body = element >= vstart && element < issue_vl;
 
@@ -683,7 +752,7 @@ static void group_data(const replay_plan *plan, int dbytes, int group,
       body = element == 0;
     }
     if (body && active(element) && load_done) {
-      data[byte] = (uint8_t)(result_element(plan, element) >> shift);
+      data[byte] = (uint8_t)(result_element(plan, element, field) >> shift);
     } else {
       data[byte] = poison(byte);
     }
@@ -700,8 +769,11 @@ static int write_destination(dvr_core *model, const replay_plan *plan,
   uint8_t data[DVR_MAX_DBYTES];
   uint8_t enables[DVR_MAX_ENABLE_BYTES];
   int dbytes = dvr_core_dbytes(model);
+  int field_groups = plan->field_regs * dvr_core_wpr(model);
+  int load = current.op == OP_LOAD_FF || current.op == OP_SEG_LOAD;
   int first;
   int last;
+  int field;
   int group;
 
   if (step(model, dvr_core_body(model, tag, DVR_OPND_DEST, &first, &last),
@@ -710,18 +782,53 @@ static int write_destination(dvr_core *model, const replay_plan *plan,
   }
 
   /* Loads return through the load port, up to the group of the fault */
-  if (current.op == OP_LOAD_FF && plan->final_vl < plan->issue_vl) {
+  if (load && plan->final_vl < plan->issue_vl) {
     int fault_group = (int)(((long)plan->final_vl * plan->dest_bytes - 1) /
                             dbytes);
     if (last > fault_group) {
       last = fault_group;
     }
   }
-  for (group = first; group <= last; group++) {
-    int port = current.op == OP_LOAD_FF ? -1 : group % 2;
-    group_data(plan, dbytes, group, data, enables);
-    if (step(model, dvr_core_write(model, tag, group, data, enables, 1, port),
-             "a destination write")) {
+  for (field = 0; field < current.nf; field++) {
+    for (group = first; group <= last; group++) {
+      int index = field * field_groups + group;
+      int port = load ? -1 : group % 2;
+      group_data(plan, dbytes, group, field, data, enables);
+      if (step(model,
+               dvr_core_write(model, tag, index, data, enables, 1, port),
+               "a destination write")) {
+        return -1;
+      }
+    }
+  }
+  return 0;
+}
+
+/* Memory a segment store leaves, from vs3 as the model read it */
+static int compare_stored(const replay_plan *plan) {
+  uint8_t expected[MEM_BYTES];
+  unsigned long element;
+  unsigned long offset;
+  int size = plan->dest_bytes;
+  int field;
+
+  memcpy(expected, current.mem, current.mem_bytes);
+  for (element = current.vstart; element < (unsigned long)plan->issue_vl;
+       element++) {
+    if (!active(element)) {
+      continue;
+    }
+    for (field = 0; field < current.nf; field++) {
+      size_t reg = (size_t)current.vd + (size_t)field * plan->field_regs;
+      memcpy(expected + (element * current.nf + field) * size,
+             store_image + reg * current.vlenb + element * size,
+             (size_t)size);
+    }
+  }
+  for (offset = 0; offset < current.mem_bytes; offset++) {
+    if (expected[offset] != current.stored[offset]) {
+      fail("stored byte %lu is %02x in the simulator, %02x from the model",
+           offset, current.stored[offset], expected[offset]);
       return -1;
     }
   }
@@ -734,8 +841,14 @@ static int replay(dvr_core *model, const replay_plan *plan) {
 
   build_request(plan, &request, tag);
   if (step(model, dvr_core_issue(model, &request), "the issue") ||
-      read_operands(model, tag, &request) ||
-      write_destination(model, plan, tag)) {
+      read_operands(model, tag, &request)) {
+    return -1;
+  }
+  if (current.op == OP_SEG_STORE) {
+    if (compare_stored(plan)) {
+      return -1;
+    }
+  } else if (write_destination(model, plan, tag)) {
     return -1;
   }
   if (plan->final_vl < plan->issue_vl) {

@@ -58,6 +58,7 @@ fi
 # CASES
 seed=0
 first_output=
+store_output=
 while read -r name program defines; do
   case $name in
     '' | '#'*) continue ;;
@@ -97,6 +98,9 @@ while read -r name program defines; do
     if [ "$status" -eq 0 ] && [ "${line%% *}" = PASS ]; then
       verdict "$line"
       [ -n "$first_output" ] || first_output="$config $output"
+      if [ -z "$store_output" ] && grep -q '^stored ' "$output"; then
+        store_output="$config $output"
+      fi
     else
       case $line in
         FAIL*) verdict "$line" ;;
@@ -128,6 +132,24 @@ if [ -n "$first_output" ]; then
   done
 else
   verdict "FAIL controls: no passing case to change"
+fi
+
+# A changed byte of the memory a segment store left must be caught too
+if [ -n "$store_output" ]; then
+  config=${store_output%% *}
+  output=${store_output#* }
+  file=$build/out/control_stored.txt
+  awk '/^stored / { c = substr($2, 1, 1); $2 = (c == "0" ? "1" : "0") substr($2, 2) } { print }' \
+    "$output" > "$file"
+  if cmp -s "$file" "$output"; then
+    verdict "FAIL control_stored $config: output was not changed"
+  elif "$build/replay" "$config" "$file" > "$file.log" 2>&1; then
+    verdict "FAIL control_stored $config: replay accepted a changed store"
+  else
+    verdict "PASS control_stored $config"
+  fi
+else
+  verdict "FAIL control_stored: no passing segment store to change"
 fi
 
 finish

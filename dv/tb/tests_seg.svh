@@ -95,20 +95,23 @@
     end
   endtask
 
-  // nf 2 at EMUL 4, the widest a segment of two fields can take
+  // nf 2 at EMUL 4, the widest a segment of two fields can take, then nf 3
+  // and 4 at EMUL 2
   task automatic test_seg_emul4();
     int sew;
     int eew;
     int lmul_log2;
+    int emul;
     init_regs();
     env.set_idle(5, 5, 5);
-    for (int round = 0; round < 8; round++) begin
-      seg_vtype(2, sew, eew, lmul_log2);
-      if (sew < 0) fail("seg_emul4: no vtype gives EMUL 4");
-      else seg_round(2, sew, eew, lmul_log2, round % 2);
-      if (round % 4 == 3) wait_idle("segments at EMUL 4");
+    for (int round = 0; round < 10; round++) begin
+      emul = (round < 6) ? 2 : 1;
+      seg_vtype(emul, sew, eew, lmul_log2);
+      if (sew < 0) fail($sformatf("seg_emul4: no vtype gives EMUL %0d", 1 << emul));
+      else seg_round((round < 6) ? 2 : 3 + round % 2, sew, eew, lmul_log2, round % 2);
+      if (round % 4 == 3) wait_idle("segments at EMUL 2 and 4");
     end
-    wait_idle("segments at EMUL 4");
+    wait_idle("segments at EMUL 2 and 4");
   endtask
 
   // EMUL 1/2 to 1/8: one register a field, most of it outside the body

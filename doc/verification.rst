@@ -380,6 +380,61 @@ the architecture give.
 The undo log checker, which asserts one entry per (tag, group), is bound in
 every top-level run as well as in the unit testbench of ``dvr_undo``.
 
+Segment operands
+~~~~~~~~~~~~~~~~
+
+The model takes the field count of an issue as ``s_iss_nf`` carries it. A
+segment destination or vs3 keeps the ordinary body range per field, numbers
+its groups J = f x GPF + g, and closes the groups between the fields'
+bodies at issue, so a write there is ERR_CLOSED and one outside the span
+ERR_RANGE. A segment vs3 is read g outer and f inner. The model flags a
+write-port write that is accepted while an older segment vs3 still holds
+its group by the whole-operand WAR rule, and a read of any field group that
+an older writer has not closed. Reservations count the body groups of every
+field, and a fault keeps the elements below i in every field. The
+self-test covers the numbering, the closed gaps, the read order and its
+refusals, RAW and WAR on every field, the fault rule, the reservation counts
+and every issue refusal, each on a hand-computed case of the small build.
+
+In the testbench an instruction carries its field count, which is driven
+on ``s_iss_nf``. The read sequencers issue a segment vs3 segment-first, the
+load unit returns the groups of every field out of order and sometimes in
+two parts, and a fault is raised at the first element of the lowest group
+still open in any field. A speculative segment destination is held to
+RES_SPAN(nf x max(1, EMUL)) by the issue-ready check of the undo tests.
+
+=================  ==========================================================
+test               purpose
+=================  ==========================================================
+seg_fields         segment loads of nf 2, 3 and 8 at EMUL 1 over whole,
+                   partial and empty bodies, each followed by a segment
+                   store of the same registers and an ordinary reader of
+                   every field, all chained on the load
+seg_emul4          the same at nf 2 and EMUL 4, then at nf 3 and 4 and EMUL 2
+seg_fraction       the same at EMUL 1/2, 1/4 and 1/8 with nf 2 to 8, where
+                   most groups of every field lie outside the body
+seg_fault          a segment load at EEW 32 faults inside or at the start of
+                   a group while a younger reader of field 1 chains on it,
+                   after field 1 has also returned the group above the
+                   fault, and restarts from vstart = i
+seg_kill           a kill in mid-segment, with field 1 empty and fields 0
+                   and 2 returned, of the load and of a segment store that
+                   has read part of a segment
+seg_errors         every issue refusal of a segment operand, and the
+                   ERR_CLOSED, ERR_RANGE and ERR_ORDER cases of writes, load
+                   returns and segment-first reads
+random_seg         the random mix with a quarter of its loads and stores
+                   drawn as segment operands
+random_spec_seg    the same with random kills and faults
+=================  ==========================================================
+
+The random mix draws segment operands only at ``seg_pct`` above 0, so the
+existing random runs keep their draws. The ISA comparison runs segment loads
+and stores at nf 2, 3, 4 and 8, at EMUL 1/4 to 4, masked and from a nonzero
+vstart, and fault-only-first segment loads that run into an unmapped page.
+A segment store is checked by the memory it leaves, which the replay builds
+from vs3 as the model returns it in segment order.
+
 Checkers
 --------
 
@@ -642,9 +697,9 @@ enter the queue after rollback done, behind the restores, and a reader of
 the word issued before the kill is granted while they wait. Its read
 responses and the register state are checked against the model. In
 Verilator, ``python3 dv/coverage/run.py tb/cov_merge/small/1`` counted the
-bin in 4 cycles, one in each of the test's rounds, so the exclusion was dropped and the
-run is named in ``dv/coverage/runs.txt``. The whole ``make coverage`` was
-not rerun.
+bin in 4 cycles, one in each of the test's rounds, so the exclusion was
+dropped and the run is named in ``dv/coverage/runs.txt``. The whole
+``make coverage`` was not rerun.
 
 An earlier run of the whole test list, before the long runs at large and
 wide were left out, took 33.4 minutes with the machine loaded, and its

@@ -1592,6 +1592,7 @@ module tb #(
       "seg_fraction": test_seg_fraction();
       "seg_fault": test_seg_fault();
       "seg_kill": test_seg_kill();
+      "seg_war": test_seg_war();
       "seg_errors": test_seg_errors();
       "random_seg": test_random_seg();
       "random_spec_seg": test_random_spec_seg();

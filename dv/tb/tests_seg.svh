@@ -195,6 +195,53 @@
     end
   endtask
 
+  // A segment store has read group 0 of both fields. A younger write to
+  // group 0 of field 1 must wait, by the whole-operand WAR rule, until the
+  // store has read to its end, while one to group 0 of field 0 may go.
+  task automatic test_seg_war();
+    instr_c store;
+    instr_c low;
+    instr_c high;
+    init_regs();
+    env.set_idle(0, 0, 0);
+    for (int round = 0; round < 2; round++) begin
+      store = seg_store(8, 0, 0, 0, vlmax_of(0, 0), 2);
+      store.manual = 1;
+      store.spec = 1;
+      store.intent = 0;
+      store.reads_left = 1;
+      push(store);
+      wait_issued();
+      env.rp[0].push_raw(store.tag, 2, 0, 0);
+      env.rp[0].push_raw(store.tag, 2, WPR, 0);
+      while (!env.rp[0].idle()) tick(1);
+
+      low = one_group_writer(8, 0);
+      high = one_group_writer(9, 0);
+      push((round == 0) ? low : high);
+      push((round == 0) ? high : low);
+      wait_issued();
+      phase = "write below the store's next group";
+      for (int left = seg_wait_limit; !low.closed.exists(0); left--) begin
+        if (left == 0) fail("seg_war: a write below the segment store's next group never went");
+        if (left == 0) break;
+        tick(1);
+      end
+      tick(40);
+      if (high.closed.exists(0))
+        fail("seg_war: a write to a read group of field 1 was accepted before the store read to its end");
+
+      for (int g = 1; g < WPR; g++) begin
+        env.rp[0].push_raw(store.tag, 2, g, 0);
+        env.rp[0].push_raw(store.tag, 2, WPR + g, 0);
+      end
+      while (!env.rp[0].idle()) tick(1);
+      store.reads_left = 0;
+      store.finished = 1;
+      wait_idle("writes behind a segment store");
+    end
+  endtask
+
   // A kill in mid-segment: field 1 of the load has returned nothing while
   // fields 0 and 2 have, and a segment store chains on it. The first rounds
   // kill the load, the others only the store, which has read part of a

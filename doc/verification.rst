@@ -420,6 +420,9 @@ seg_fault          a segment load at EEW 32 faults inside or at the start of
 seg_kill           a kill in mid-segment, with field 1 empty and fields 0
                    and 2 returned, of the load and of a segment store that
                    has read part of a segment
+seg_war            a younger write to a group of field 1 that a segment store
+                   has read waits until the store has read to its end, and
+                   one below the store's next group goes
 seg_errors         every issue refusal of a segment operand, and the
                    ERR_CLOSED, ERR_RANGE and ERR_ORDER cases of writes, load
                    returns and segment-first reads

@@ -148,6 +148,7 @@ module tb #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_iss_nf(s_iss_nf),
       .s_cmt_valid(s_cmt_valid),
       .s_cmt_tag(s_cmt_tag),
       .s_kill_valid(s_kill_valid),

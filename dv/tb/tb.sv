@@ -45,7 +45,7 @@ module tb #(
   logic [REG_W-1:0] s_iss_vd_reg = '0;
   logic [2:0] s_iss_vd_eew = '0;
   logic s_iss_vd_elem0 = 1'b0;
-  logic [2:0] s_iss_nf = 3'd0;
+  logic [2:0] s_iss_nf = '0;
 
   // COMMIT AND KILL
   logic s_cmt_valid = 1'b0;
@@ -305,6 +305,7 @@ module tb #(
         s_iss_vd_reg <= REG_W'(ins.vd_reg);
         s_iss_vd_eew <= 3'(ins.vd_eew);
         s_iss_vd_elem0 <= ins.vd_elem0[0];
+        s_iss_nf <= 3'(ins.nf - 1);
       end
 
       // commit and kill
@@ -1506,12 +1507,14 @@ module tb #(
   `include "tests_wrport.svh"
   `include "tests_rate.svh"
   `include "tests_cov.svh"
+  `include "tests_seg.svh"
 
   // RUN
   initial begin
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("seg_pct=%d", seg_pct));
     cfg_vlen = VLEN;
     cfg_lanes = LANES;
     cfg_banks = BANKS;
@@ -1584,6 +1587,16 @@ module tb #(
       "v5_restore_save": test_v5_restore_save();
       "cov_xlane_ports": test_cov_xlane_ports();
       "cov_xlane_reset": test_cov_xlane_reset();
+      "cov_merge": test_cov_merge();
+      "seg_fields": test_seg_fields();
+      "seg_emul4": test_seg_emul4();
+      "seg_fraction": test_seg_fraction();
+      "seg_fault": test_seg_fault();
+      "seg_kill": test_seg_kill();
+      "seg_war": test_seg_war();
+      "seg_errors": test_seg_errors();
+      "random_seg": test_random_seg();
+      "random_spec_seg": test_random_spec_seg();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

@@ -26,6 +26,7 @@ module dvr_body #(
     err_align,
     body_lo,
     body_hi,
+    field_log,
     field_step,
     field_mask,
     span_hi
@@ -46,6 +47,7 @@ module dvr_body #(
   output err_align;
   output [GRP_W:0] body_lo;
   output [GRP_W:0] body_hi;
+  output [1:0] field_log;  // log2 of the registers of one field
   output [GRP_W:0] field_step;  // groups of one field
   output [GRP_W-1:0] field_mask;  // J to the group of its field
   output [GRP_W:0] span_hi;  // end of the last field's body
@@ -71,6 +73,7 @@ module dvr_body #(
   localparam [SPAN_W-1:0] FIELD_LIMIT = NFIELD[SPAN_W-1:0];
   localparam [GRP_W:0] REG_GROUPS = WPR[GRP_W:0];
   localparam integer SPAN_SUM_W = GRP_W + NF_W + 1;
+  localparam integer WPR_LOG = $clog2(WPR);
   localparam [SPAN_SUM_W-1:0] SPAN_LIMIT_J = NGRP[SPAN_SUM_W-1:0];
 
   // EEW CLASSES
@@ -156,17 +159,25 @@ module dvr_body #(
 
   // FIELDS
   // One field keeps the whole index, so nf = 1 is the ordinary operand.
+  reg [1:0] step_log;
   reg [GRP_W:0] step;
   reg [SPAN_SUM_W-1:0] span_full;
 
   always @* begin
-    step = REG_GROUPS * emul_regs[3:0];
+    case (emul_regs[3:0])
+      4'd2: step_log = 2'd1;
+      4'd4: step_log = 2'd2;
+      4'd8: step_log = 2'd3;
+      default: step_log = 2'd0;
+    endcase
+    step = REG_GROUPS << step_log;
     span_full = {{NF_W{1'b0}}, hi_next};
     if (lo_next < hi_next) begin
-      span_full = span_full + fields * step;
+      span_full = span_full + (({{(SPAN_SUM_W - NF_W) {1'b0}}, fields} << step_log) << WPR_LOG);
     end
   end
 
+  assign field_log = step_log;
   assign field_step = step;
   assign field_mask = (fields == {NF_W{1'b0}}) ? {GRP_W{1'b1}} : step[GRP_W-1:0] - 1'b1;
   assign span_hi = (span_full > SPAN_LIMIT_J) ? GROUP_TOP : span_full[GRP_W:0];

@@ -311,8 +311,9 @@ module dvr_slots #(
   wire [NBODY*PTR_W-1:0] body_lo;
   wire [NBODY*PTR_W-1:0] body_hi;
   wire [NBODY*PTR_W-1:0] body_step;
-  // Only the destination's field mask is kept.
+  // Only the destination's field size and mask are kept.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [NBODY*2-1:0] body_log;
   wire [NBODY*GRP_W-1:0] body_mask;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NBODY*PTR_W-1:0] body_span;
@@ -343,6 +344,7 @@ module dvr_slots #(
           .err_align(body_err_align[go]),
           .body_lo(body_lo[go*PTR_W+:PTR_W]),
           .body_hi(body_hi[go*PTR_W+:PTR_W]),
+          .field_log(body_log[go*2+:2]),
           .field_step(body_step[go*PTR_W+:PTR_W]),
           .field_mask(body_mask[go*GRP_W+:GRP_W]),
           .span_hi(body_span[go*PTR_W+:PTR_W])
@@ -398,6 +400,7 @@ module dvr_slots #(
   wire [PTR_W-1:0] iss_vd_lo = body_lo[NSRC_ISS*PTR_W+:PTR_W];
   wire [PTR_W-1:0] iss_vd_hi = body_span[NSRC_ISS*PTR_W+:PTR_W];
   wire [PTR_W-1:0] iss_vd_field_hi = body_hi[NSRC_ISS*PTR_W+:PTR_W];
+  wire [1:0] iss_vd_log = body_log[NSRC_ISS*2+:2];
   wire [GRP_W-1:0] iss_vd_mask = body_mask[NSRC_ISS*GRP_W+:GRP_W];
   wire [NSRC_ISS-1:0] iss_op_xlane = {1'b0, s_iss_src_xlane};
   wire [NSRC_ISS-1:0] iss_op_live = body_declared[NSRC_ISS-1:0] & {NSRC_ISS{iss_ok}};
@@ -410,13 +413,25 @@ module dvr_slots #(
   reg [BYTE_W-1:0] iss_vl_wide;
   reg [BYTE_W-1:0] iss_vstart_wide;
 
+  // Field and group of every J are constants for each field size, so the
+  // body takes compares against constants and no field arithmetic. It
+  // leads to ERR_UNDO and so to every slot register written at issue.
   always @* begin : p_iss_body
     integer j;
-    reg [GRP_W-1:0] field_group;
+    integer e;
+    integer group;
+    reg [3:0] in_field;
     for (j = 0; j < NGRP; j = j + 1) begin
-      field_group = j[GRP_W-1:0] & iss_vd_mask;
-      iss_vd_body[j] = ({1'b0, field_group} >= iss_vd_lo) &
-          ({1'b0, field_group} < iss_vd_field_hi) & (j < iss_vd_hi);
+      for (e = 0; e < 4; e = e + 1) begin
+        group = j % (WPR << e);
+        in_field[e] = (group >= iss_vd_lo) & (group < iss_vd_field_hi) &
+            ((j / (WPR << e)) <= s_iss_nf);
+      end
+      if (iss_segment) begin
+        iss_vd_body[j] = in_field[iss_vd_log];
+      end else begin
+        iss_vd_body[j] = (j >= iss_vd_lo) & (j < iss_vd_field_hi);
+      end
     end
   end
 
@@ -566,11 +581,15 @@ module dvr_slots #(
 
   // SEGMENT ORDER
   // Fields go inner: the group after field f is the same group of field
-  // f + 1, and after the last field the next group of field 0.
+  // f + 1, and after the last field the next group of field 0. The state
+  // after a grant is formed from the flops, so a grant only selects it.
   reg [NSLOT-1:0] seg_on;
-  reg [NSLOT-1:0] seg_wrap;  // the next group is in the last field
   reg [NSLOT*GRP_W-1:0] seg_after;
   reg [NOPS*PTR_W-1:0] op_war_ptr;
+  reg [NSLOT*PTR_W-1:0] take_ptr;
+  reg [NSLOT*NF_W-1:0] take_field;
+  reg [NSLOT*PTR_W-1:0] take_group;
+  reg [NSLOT*PTR_W-1:0] take_war;
 
   always @* begin : p_order
     integer t;
@@ -591,7 +610,26 @@ module dvr_slots #(
       group = seg_group_reg[t*PTR_W+:PTR_W];
       step = seg_step_reg[t*PTR_W+:PTR_W];
       seg_on[t] = (last != {NF_W{1'b0}});
-      seg_wrap[t] = (field == last);
+
+      if (field == last) begin
+        take_field[t*NF_W+:NF_W]   = {NF_W{1'b0}};
+        take_group[t*PTR_W+:PTR_W] = group + PTR_ONE;
+        take_ptr[t*PTR_W+:PTR_W]   = ptr + PTR_ONE;
+        if (seg_on[t]) begin
+          take_ptr[t*PTR_W+:PTR_W] = group + PTR_ONE;
+        end
+      end else begin
+        take_field[t*NF_W+:NF_W]   = field + 1'b1;
+        take_group[t*PTR_W+:PTR_W] = group;
+        take_ptr[t*PTR_W+:PTR_W]   = ptr + step;
+      end
+      // Read to its end, the operand holds no younger write.
+      if (ptr + PTR_ONE >= op_hi_reg[(t*NOPND+SEG_OPND)*PTR_W+:PTR_W]) begin
+        take_war[t*PTR_W+:PTR_W] = op_hi_reg[(t*NOPND+SEG_OPND)*PTR_W+:PTR_W];
+      end else begin
+        take_war[t*PTR_W+:PTR_W] = take_group[t*PTR_W+:PTR_W];
+      end
+
       if (field == last) begin
         after = group + PTR_ONE + step;
       end else if (field + 1'b1 == last) begin
@@ -616,13 +654,11 @@ module dvr_slots #(
     integer o;
     integer i;
     integer t;
-    reg [PTR_W-1:0] seg_group;
     reg [TAG_W-1:0] close_tag;
     reg [OPS_W-1:0] fill_op;
     reg [EMUL_W-1:0] iss_op_emul;
 
     t = 0;
-    seg_group = {PTR_W{1'b0}};
     close_tag = {TAG_W{1'b0}};
     fill_op = {OPS_W{1'b0}};
     iss_op_emul = {EMUL_W{1'b0}};
@@ -666,23 +702,10 @@ module dvr_slots #(
         op_ptr_next[i*PTR_W+:PTR_W] = op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE;
         if (i % NOPND == SEG_OPND) begin
           t = i / NOPND;
-          seg_group = seg_group_reg[t*PTR_W+:PTR_W];
-          if (seg_wrap[t]) begin
-            seg_field_next[t*NF_W+:NF_W]   = {NF_W{1'b0}};
-            seg_group_next[t*PTR_W+:PTR_W] = seg_group + PTR_ONE;
-            if (seg_on[t]) begin
-              op_ptr_next[i*PTR_W+:PTR_W] = seg_group + PTR_ONE;
-            end
-          end else begin
-            seg_field_next[t*NF_W+:NF_W] = seg_field_reg[t*NF_W+:NF_W] + 1'b1;
-            op_ptr_next[i*PTR_W+:PTR_W] = op_ptr_reg[i*PTR_W+:PTR_W] + seg_step_reg[t*PTR_W+:PTR_W];
-          end
-          // Read to its end, the operand holds no younger write.
-          if (op_ptr_reg[i*PTR_W+:PTR_W] + PTR_ONE >= op_hi_reg[i*PTR_W+:PTR_W]) begin
-            seg_war_next[t*PTR_W+:PTR_W] = op_hi_reg[i*PTR_W+:PTR_W];
-          end else begin
-            seg_war_next[t*PTR_W+:PTR_W] = seg_group_next[t*PTR_W+:PTR_W];
-          end
+          op_ptr_next[i*PTR_W+:PTR_W] = take_ptr[t*PTR_W+:PTR_W];
+          seg_field_next[t*NF_W+:NF_W] = take_field[t*NF_W+:NF_W];
+          seg_group_next[t*PTR_W+:PTR_W] = take_group[t*PTR_W+:PTR_W];
+          seg_war_next[t*PTR_W+:PTR_W] = take_war[t*PTR_W+:PTR_W];
         end
         op_word_next[i*WORD_W+:WORD_W] = op_after_word_reg[i*WORD_W+:WORD_W];
         op_bank_next[i*BANK_W+:BANK_W] = op_after_bank_reg[i*BANK_W+:BANK_W];

@@ -174,6 +174,35 @@ module tb #(
     end
   endtask
 
+  // SEGMENT FIELDS
+  // Group g of field f of a segment operand at R is J = f x GPF + g, with
+  // GPF = M x WPR for M registers a field, and must map where group g of the
+  // register group at R + f x M lies.
+  task automatic check_fields();
+    int checked = 0;
+    for (int m = 1; m <= 8; m *= 2) begin
+      for (int nf = 2; nf * m <= 8; nf++) begin
+        for (int r = 0; r + nf * m <= NREGS; r += m) begin
+          for (int f = 0; f < nf; f++) begin
+            for (int g = 0; g < m * WPR; g++) begin
+              int j = f * m * WPR + g;
+              int field_reg = r + f * m;
+              if (bank_of[r][j] != bank_of[field_reg][g] || row_of[r][j] != row_of[field_reg][g]) begin
+                fail($sformatf(
+                     "nf %0d, %0d registers a field, v%0d field %0d group %0d: J %0d at bank %0d row %0d, field at bank %0d row %0d",
+                     nf, m, r, f, g, j, bank_of[r][j], row_of[r][j], bank_of[field_reg][g],
+                     row_of[field_reg][g]));
+              end
+              checked++;
+            end
+          end
+        end
+      end
+    end
+    if (checked == 0) fail("no segment field checked");
+    $display("segment field groups checked: %0d", checked);
+  endtask
+
   // SAME-BANK NEIGHBOURS
   // Inside an aligned group of eight registers, the last group of one register and the
   // first of the next can share a bank.
@@ -194,6 +223,7 @@ module tb #(
     check_unique();
     check_quad();
     check_strides();
+    check_fields();
     list_pairs();
     if (errors != 0) begin
       $error("%0d mismatches", errors);

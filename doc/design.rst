@@ -416,8 +416,13 @@ the read order of vs3 and the fault trim.
   field step (GPF), the field mask (GPF - 1, or all ones for nf = 1) and the
   end of the last field's body. It widens the EMUL check to nf x max(1, EMUL)
   and the v31 check to the whole span.
-- ``dvr_slots`` forms the body bitmap of the destination from the mask and
-  the ordinary range, so the gaps between the fields start closed. The
+- ``dvr_slots`` forms the body bitmap of the destination from the field
+  size and the ordinary range, so the gaps between the fields start closed.
+  The field and group of every J are constants for each of the four field
+  sizes, so each bit is a compare of lo and hi against constants and a
+  select by the size. The bitmap leads to ERR_UNDO and from there to every
+  slot register written at issue, which is why no field arithmetic is put
+  on it. The
   exact reservation in ``dvr_spec`` counts that bitmap rather than a range.
   The destination's upper bound (``vd_hi_reg``) is the end of the span, so a
   write into a gap passes the range check and is refused as ERR_CLOSED.
@@ -429,7 +434,9 @@ the read order of vs3 and the fault trim.
 
 vs3 keeps its field, its group inside the field and the field step in flops
 beside its pointer. A grant moves the pointer to the same group of the next
-field, or, from the last field, to the next group of field 0. The group two
+field, or, from the last field, to the next group of field 0. The state after
+a grant is formed from these flops every cycle, so the grant only selects it,
+as it does the pointer plus one of other operands. The group two
 reads ahead, which the read port maps for ``op_after_word``, is computed
 from these flops and selected by the request, so the port no longer adds 2
 for a segment operand. The end flag follows the pointer as before, because

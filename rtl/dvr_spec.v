@@ -349,12 +349,11 @@ module dvr_spec #(
 
   // ISSUE READY
   // The bound of each EMUL and span is compared against the registered
-  // room ahead of the request, so the request only selects one of sixteen
-  // flags. The room does not yet count a reservation on its way to the
-  // logs, so that one is taken off here.
+  // room ahead of the request, so the request only selects flags. The room
+  // does not yet count a reservation on its way to the logs, so that one is
+  // taken off here.
   reg [NROOM-1:0] room_ok;
   reg [2:0] emul_index;
-  reg [ROOM_W-1:0] room_index;
   wire [3:0] emul_sum = {s_iss_vlmul[2], s_iss_vlmul} + {2'b00, s_iss_vd_eew[1:0]} -
       {1'b0, s_iss_vsew};
   wire emul_one = s_iss_vd_elem0 | (s_iss_vd_eew == EEW_1);
@@ -396,22 +395,35 @@ module dvr_spec #(
   end
 
   // SEGMENT SPAN
-  // nf x max(1, EMUL) registers at any base. Spans past eight and bad codes
-  // take the bound of eight.
+  // nf x max(1, EMUL) registers at any base. The flag of every field count
+  // and field size is wired to its span's entry, so the request selects it
+  // beside the EMUL flag and nf picks one of the two. Spans past eight, EMUL
+  // 8 and bad codes take the bound of eight.
   wire emul_whole = ~emul_one & ~emul_sum[3];
-  wire [1:0] span_log = emul_whole ? emul_sum[1:0] : 2'd0;
-  wire span_wide = code_bad | (emul_whole & (emul_sum[2:0] > 3'd3));
-  wire [6:0] span_regs = {3'b000, 1'b0, s_iss_nf} + 7'd1 << span_log;
+  wire span_wide = code_bad | (emul_whole & (emul_sum[2:0] > 3'd2));
+  wire [1:0] span_log = span_wide ? 2'd3 : (emul_whole ? emul_sum[1:0] : 2'd0);
+  reg [4*NFIELD-1:0] span_ok;
 
-  always @* begin
-    if (s_iss_nf == {NF_W{1'b0}}) begin
-      room_index = {1'b0, emul_index};
-    end else if (span_wide || (span_regs > 7'd8)) begin
-      room_index = ROOM_SPAN_TOP;
-    end else begin
-      room_index = span_regs[ROOM_W-1:0] + 4'd5;  // 7 to 13 for 2 to 8 registers
+  always @* begin : p_span
+    integer l;
+    integer f;
+    integer regs;
+    for (l = 0; l < 4; l = l + 1) begin
+      for (f = 0; f < NFIELD; f = f + 1) begin
+        regs = (f + 1) << l;
+        if (l == 3 || regs > NFIELD) begin
+          span_ok[l*NFIELD+f] = room_ok[ROOM_SPAN_TOP];
+        end else if (regs == 1) begin
+          span_ok[l*NFIELD+f] = room_ok[0];
+        end else begin
+          span_ok[l*NFIELD+f] = room_ok[regs+5];  // 7 to 13 for 2 to 8 registers
+        end
+      end
     end
   end
+
+  wire room_emul = room_ok[{1'b0, emul_index}];
+  wire room_span = span_ok[{span_log, s_iss_nf}];
 
   // ROLLBACK WINDOW
   // Rollback done comes a fixed RB_LATENCY cycles after kill_valid goes to
@@ -422,7 +434,7 @@ module dvr_spec #(
   wire undo_dest = s_iss_spec & s_iss_vd_en;
   wire iss_clear = rst_n & ~s_kill_valid & ~valid_reg[expected_reg] & ~rb_window & ~rb_busy &
       ~tag_held[expected_reg] & ~tag_busy[expected_reg];
-  wire iss_room = ~undo_dest | room_ok[room_index];
+  wire iss_room = ~undo_dest | ((s_iss_nf == {NF_W{1'b0}}) ? room_emul : room_span);
 
   assign s_iss_ready = iss_clear & iss_room;
   assign perf_iss_undo_stall = s_iss_valid & undo_dest & iss_clear & ~iss_room;

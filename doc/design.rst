@@ -455,11 +455,13 @@ operand is read to its end, which costs only when a younger instruction
 overwrites a segment store's data while it is being read.
 
 The issue ready keeps its table of bounds and adds seven entries for spans
-of 2 to 8 whole registers at any base, plus two copies of the largest so
-that the four-bit select covers every index. A segment destination selects
-the entry of nf x max(1, EMUL), and a span past eight or a bad code the
-largest. For nf = 1 the select is the one of the seven EMUL entries, as
-before.
+of 2 to 8 whole registers at any base, plus two copies of the largest, so
+the table has sixteen entries and the three-bit EMUL select reads only
+defined flags. The span flags are wired into a second table by field count
+and field size, which the request selects beside the EMUL flag, and nf
+picks one of the two. A span past eight, EMUL 8 or a bad code takes the
+largest entry. The field count thus adds one two-way select to the ready
+path, and for nf = 1 the ready is the EMUL flag as before.
 
 Lane signals
 ~~~~~~~~~~~~

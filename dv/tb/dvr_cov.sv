@@ -24,6 +24,7 @@ module dvr_cov #(
     s_iss_vd_en,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_nf,
     s_cmt_valid,
     s_kill_valid,
     s_kill_ready,
@@ -32,10 +33,16 @@ module dvr_cov #(
     s_kill_index,
     m_rb_valid,
     s_rd_valid,
+    s_rd_ready,
+    s_rd_tag,
+    s_rd_opnd,
+    s_rd_group,
     m_perf_rd_hazard,
     s_wr_valid,
     s_ld_valid,
     s_ld_ready,
+    s_ld_tag,
+    s_ld_group,
     s_ld_last,
     s_xl_valid,
     s_xl_ready,
@@ -75,6 +82,7 @@ module dvr_cov #(
   input logic s_iss_vd_en;
   input logic [CODE_W-1:0] s_iss_vd_eew;
   input logic s_iss_vd_elem0;
+  input logic [CODE_W-1:0] s_iss_nf;
   input logic s_cmt_valid;
   input logic s_kill_valid;
   input logic s_kill_ready;
@@ -83,10 +91,16 @@ module dvr_cov #(
   input logic [VL_W-1:0] s_kill_index;
   input logic m_rb_valid;
   input logic [NR-1:0] s_rd_valid;
+  input logic [NR-1:0] s_rd_ready;
+  input logic [NR*TAG_W-1:0] s_rd_tag;
+  input logic [NR*OPND_W-1:0] s_rd_opnd;
+  input logic [NR*GRP_W-1:0] s_rd_group;
   input logic [NR-1:0] m_perf_rd_hazard;
   input logic [NW-1:0] s_wr_valid;
   input logic s_ld_valid;
   input logic s_ld_ready;
+  input logic [TAG_W-1:0] s_ld_tag;
+  input logic [GRP_W-1:0] s_ld_group;
   input logic s_ld_last;
   input logic s_xl_valid;
   input logic s_xl_ready;
@@ -598,6 +612,102 @@ module dvr_cov #(
     cp_kill : coverpoint kill_offer_q || s_kill_valid {bins hit = {1'b1};}
   endgroup
 
+  // SEGMENTS
+  // The field count and the groups of one field are kept per tag from its
+  // issue, so that reads and returns of fields 1 and up can be told apart.
+  localparam [1:0] SEG_FRACTION = 2'd0;
+  localparam [1:0] SEG_ONE = 2'd1;
+  localparam [1:0] SEG_TWO = 2'd2;
+  localparam [1:0] SEG_FOUR = 2'd3;
+
+  logic [CODE_W-1:0] nf_q;
+  logic seg_load_q;
+  logic [1:0] seg_emul_q;
+  logic [CODE_W-1:0] tag_nf[NSLOT];
+  int tag_field_groups[NSLOT];
+  logic seg_kill_q;
+  logic field_read;
+  logic field_return;
+
+  always_ff @(posedge clk) begin
+    if (iss_take) begin
+      automatic logic [CODE_W-1:0] code = s_iss_vd_en ? s_iss_vd_eew :
+          s_iss_src_eew[OPND_VS3*CODE_W+:CODE_W];
+      automatic logic elem0 = s_iss_vd_en ? s_iss_vd_elem0 : s_iss_src_elem0[OPND_VS3];
+      automatic int lmul = (s_iss_vlmul < 4) ? int'(s_iss_vlmul) : int'(s_iss_vlmul) - 8;
+      automatic int emul = (code == EEW_1 || elem0) ? 0 : lmul + int'(code) - int'(s_iss_vsew);
+      automatic logic segment = s_iss_vd_en || s_iss_src_en[OPND_VS3];
+      nf_q <= segment ? s_iss_nf : '0;
+      seg_load_q <= s_iss_vd_en;
+      if (emul < 0) seg_emul_q <= SEG_FRACTION;
+      else if (emul == 0) seg_emul_q <= SEG_ONE;
+      else if (emul == 1) seg_emul_q <= SEG_TWO;
+      else seg_emul_q <= SEG_FOUR;
+      tag_nf[s_iss_tag] <= segment ? s_iss_nf : '0;
+      tag_field_groups[s_iss_tag] <= ((emul > 0) ? 1 << emul : 1) * WPR;
+    end
+    if (kill_take) seg_kill_q <= tag_nf[s_kill_tag] != '0;
+  end
+
+  always_comb begin
+    field_read = 1'b0;
+    for (int p = 0; p < NR; p++) begin
+      automatic int tag = int'(s_rd_tag[p*TAG_W+:TAG_W]);
+      if (s_rd_valid[p] && s_rd_ready[p] && !rd_drop[p] &&
+          s_rd_opnd[p*OPND_W+:OPND_W] == OPND_VS3 && tag_nf[tag] != '0 &&
+          int'(s_rd_group[p*GRP_W+:GRP_W]) >= tag_field_groups[tag]) begin
+        field_read = 1'b1;
+      end
+    end
+  end
+
+  assign field_return = s_ld_valid && s_ld_ready && tag_nf[s_ld_tag] != '0 &&
+      int'(s_ld_group) >= tag_field_groups[s_ld_tag];
+
+  covergroup cg_segment;
+    option.per_instance = 0;
+    cp_nf : coverpoint nf_q {
+      bins two = {1};
+      bins three = {2};
+      bins four_to_seven = {[3:6]};
+      bins eight = {7};
+    }
+    cp_kind : coverpoint seg_load_q {
+      bins store = {1'b0};
+      bins load = {1'b1};
+    }
+    cp_emul : coverpoint seg_emul_q {
+      bins fraction = {SEG_FRACTION};
+      bins one = {SEG_ONE};
+      bins two = {SEG_TWO};
+      bins four = {SEG_FOUR};
+    }
+    x_nf_kind : cross cp_nf, cp_kind;
+  endgroup
+
+  covergroup cg_segment_error;
+    option.per_instance = 0;
+    cp_code : coverpoint iss_code {
+      bins emul = {ERR_EMUL};
+      bins align = {ERR_ALIGN};
+      bins operand = {ERR_OPERAND};
+    }
+  endgroup
+
+  covergroup cg_segment_flow;
+    option.per_instance = 0;
+    cp_field_read : coverpoint field_read {bins hit = {1'b1};}
+    cp_field_return : coverpoint field_return {bins hit = {1'b1};}
+  endgroup
+
+  covergroup cg_segment_kill;
+    option.per_instance = 0;
+    cp_kind : coverpoint fault_q {
+      bins kill = {1'b0};
+      bins fault = {1'b1};
+    }
+  endgroup
+
   // SAMPLING
   cg_vtype u_vtype = new;
   cg_issue_error u_issue_error = new;
@@ -608,12 +718,20 @@ module dvr_cov #(
   cg_undo_stall u_undo_stall = new;
   cg_xlane u_xlane_cov = new;
   cg_reset u_reset = new;
+  cg_segment u_segment = new;
+  cg_segment_error u_segment_error = new;
+  cg_segment_flow u_segment_flow = new;
+  cg_segment_kill u_segment_kill = new;
 
   always @(posedge clk) begin
     if (reset_fall) u_reset.sample();
     if (rst_n) begin
       if (iss_ok) u_vtype.sample();
       if (m_err_valid[SRC_ISSUE]) u_issue_error.sample();
+      if (iss_ok && nf_q != '0) u_segment.sample();
+      if (m_err_valid[SRC_ISSUE] && nf_q != '0) u_segment_error.sample();
+      u_segment_flow.sample();
+      if (kill_accept && seg_kill_q) u_segment_kill.sample();
       u_read.sample();
       u_write.sample();
       if (kill_accept) u_kill.sample();

@@ -377,8 +377,8 @@
     env.ld.add(raw_item(m.tag, 2 * WPR, 1, 11));
     env.ld.add(raw_item(m.tag, 0, 1, 11));
     for (int g = 1; g < WPR; g++) begin
-      env.ld.add(raw_item(m.tag, g, 1, 0));
-      env.ld.add(raw_item(m.tag, WPR + g, 1, 0));
+      env.ld.add(undo_item(m, g, rand_data(), all_en(), 1));
+      env.ld.add(undo_item(m, WPR + g, rand_data(), all_en(), 1));
     end
     while (!env.ld.idle()) tick(1);
     env.ld.add(raw_item(m.tag, WPR + 1, 1, 13));

@@ -30,6 +30,7 @@ module dvr_top_chk #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_nf,
     s_kill_valid,
     s_kill_ready,
     s_rd_valid,
@@ -92,6 +93,7 @@ module dvr_top_chk #(
   input logic [REG_W-1:0] s_iss_vd_reg;
   input logic [CODE_W-1:0] s_iss_vd_eew;
   input logic s_iss_vd_elem0;
+  input logic [CODE_W-1:0] s_iss_nf;
   input logic s_kill_valid;
   input logic s_kill_ready;
   input logic [NR-1:0] s_rd_valid;
@@ -161,7 +163,8 @@ module dvr_top_chk #(
         s_iss_vd_en,
         s_iss_vd_reg,
         s_iss_vd_eew,
-        s_iss_vd_elem0
+        s_iss_vd_elem0,
+        s_iss_nf
       }
   ));
 
@@ -191,6 +194,14 @@ module dvr_top_chk #(
       s_xl_valid && !s_xl_ready && !kill_taken |=> s_xl_valid && $stable(
       {s_xl_tag, s_xl_opnd, s_xl_index, s_xl_last}
   ));
+
+  // SEGMENT OPERANDS
+  // A segment issue that declares both the destination and vs3, or a
+  // cross-lane vs3, is refused with some code.
+  a_segment_refused :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+      s_iss_valid && s_iss_ready && s_iss_nf != '0 && s_iss_src_en[OPND_VS3] &&
+      (s_iss_vd_en || s_iss_src_xlane[OPND_VS3]) |=> m_err_valid[SRC_ISSUE]);
 
   // RESET
   a_reset_quiet :

@@ -23,6 +23,8 @@ module dvr_order_props #(
     rst_n,
     s_iss_valid,
     s_iss_ready,
+    s_iss_vsew,
+    s_iss_vlmul,
     s_iss_vl,
     s_iss_vstart,
     s_iss_vm,
@@ -35,6 +37,7 @@ module dvr_order_props #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_nf,
     s_cmt_valid,
     s_cmt_tag,
     kill_valid,
@@ -93,6 +96,8 @@ module dvr_order_props #(
   input logic rst_n;
   input logic s_iss_valid;
   input logic s_iss_ready;
+  input logic [CODE_W-1:0] s_iss_vsew;
+  input logic [CODE_W-1:0] s_iss_vlmul;
   input logic [VL_W-1:0] s_iss_vl;
   input logic [VL_W-1:0] s_iss_vstart;
   input logic s_iss_vm;
@@ -105,6 +110,7 @@ module dvr_order_props #(
   input logic [REG_W-1:0] s_iss_vd_reg;
   input logic [CODE_W-1:0] s_iss_vd_eew;
   input logic s_iss_vd_elem0;
+  input logic [CODE_W-1:0] s_iss_nf;  // fields less one of vd and vs3
   input logic s_cmt_valid;
   input logic [TAG_W-1:0] s_cmt_tag;
   input logic kill_valid;  // accepted kill, one cycle after its handshake
@@ -177,6 +183,17 @@ module dvr_order_props #(
     end
   endfunction
 
+  // log2 of the groups from one field of a segment operand to the next,
+  // max(1, EMUL) x WPR, with EMUL past 8 cut to 8 for a refused issue
+  function automatic integer field_log(input logic [CODE_W-1:0] vsew,
+                                       input logic [CODE_W-1:0] vlmul,
+                                       input logic [CODE_W-1:0] eew, input logic elem0);
+    integer emul;
+    emul = (vlmul[2] ? int'(vlmul) - 8 : int'(vlmul)) + int'(eew[1:0]) - int'(vsew);
+    if (eew == EEW_1 || elem0 || emul < 0) emul = 0;
+    field_log = WPR_W + ((emul > 3) ? 3 : emul);
+  endfunction
+
   function automatic logic [BANK_W-1:0] map_bank(input logic [WORD_W-1:0] word);
     logic [ REG_W-1:0] holder;
     logic [BANK_W-1:0] skew;
@@ -209,6 +226,10 @@ module dvr_order_props #(
   logic [TAG_W-1:0] check_tag_q;
   logic op_en_q;  // watched operand read through the read ports
   logic [REG_W-1:0] op_base_q;
+  logic [CODE_W-1:0] op_nf_q;  // its fields less one, read g outer, f inner
+  logic [CODE_W-1:0] op_field_q;  // field of its next group
+  logic [CODE_W:0] op_field_log_q;
+  logic [PTR_W-1:0] op_end_q;  // first group past the last field's body
 
   // Age from the issue order, oldest first. The issue count is passed in,
   // since a function body called from an assertion reads its signals
@@ -231,6 +252,8 @@ module dvr_order_props #(
   logic [REG_W-1:0] iss_op_base;
   integer iss_op_lo;
   integer iss_op_hi;
+  logic [CODE_W-1:0] iss_op_nf;
+  integer iss_op_field_log;
 
   assign iss_fire  = s_iss_valid && s_iss_ready;
   assign issue_bad = check_q && err_valid[SRC_ISSUE];
@@ -239,11 +262,20 @@ module dvr_order_props #(
     integer lo;
     integer hi;
     integer offset;
+    integer step_log;
+    integer inner;
     lo = body_lo(s_iss_vl, s_iss_vstart, s_iss_vd_eew, s_iss_vd_elem0);
     hi = body_hi(s_iss_vl, s_iss_vstart, s_iss_vd_eew, s_iss_vd_elem0, 1'b1);
     offset = int'(watch_word) - (int'(s_iss_vd_reg) << WPR_W);
-    iss_writes = s_iss_vd_en && offset >= lo && offset < hi;
 
+    // the watched word lies in the body of one of the destination's fields
+    step_log = field_log(s_iss_vsew, s_iss_vlmul, s_iss_vd_eew, s_iss_vd_elem0);
+    inner = offset & ((1 << step_log) - 1);
+    iss_writes = s_iss_vd_en && offset >= 0 && (offset >> step_log) <= int'(s_iss_nf) &&
+        inner >= lo && inner < hi;
+
+    iss_op_nf = '0;
+    iss_op_field_log = WPR_W;
     if (watch_opnd == OPND_MASK) begin
       iss_op_en   = !s_iss_vm;
       iss_op_base = '0;
@@ -265,6 +297,15 @@ module dvr_order_props #(
         s_iss_src_elem0[watch_opnd],
         1'b0
       );
+      if (watch_opnd == OPND_VS3) begin
+        iss_op_nf = s_iss_nf;
+        iss_op_field_log = field_log(
+          s_iss_vsew,
+          s_iss_vlmul,
+          s_iss_src_eew[OPND_VS3*CODE_W+:CODE_W],
+          s_iss_src_elem0[OPND_VS3]
+        );
+      end
     end
   end
 
@@ -331,7 +372,9 @@ module dvr_order_props #(
       rd_watch[p] = rd_take[p] && rd_tag[p*TAG_W+:TAG_W] == watch_tag &&
           rd_opnd[p*OPND_W+:OPND_W] == watch_opnd;
       rd_watch_hit[p] = rd_watch[p] && full_word(op_base_q, group) == watch_full;
-      rd_watch_order[p] = op_en && PTR_W'(group) == op_next_q && PTR_W'(group) < op_hi_q;
+      rd_watch_order[p] = op_en &&
+          PTR_W'(group) == (PTR_W'(op_field_q) << op_field_log_q) + op_next_q &&
+          op_next_q < op_hi_q;
     end
   end
 
@@ -347,7 +390,8 @@ module dvr_order_props #(
     logic [FULL_W-1:0] offset;
     offset = watch_full - full_word(op_base_q, '0);
     op_pending = inflight_q[watch_tag] && op_en && op_base_q <= REG_W'(watch_word >> WPR_W) &&
-        PTR_W'(offset) >= op_next_q && PTR_W'(offset) < op_hi_q && offset < FULL_W'(NGRP);
+        op_next_q < op_hi_q && PTR_W'(offset) >= op_next_q && PTR_W'(offset) < op_end_q &&
+        offset < FULL_W'(NGRP);
 
     read_raw_bad = 1'b0;
     read_war_bad = 1'b0;
@@ -430,10 +474,21 @@ module dvr_order_props #(
           op_base_q <= iss_op_base;
           op_next_q <= PTR_W'(iss_op_lo);
           op_hi_q   <= PTR_W'(iss_op_hi);
+          op_nf_q <= iss_op_nf;
+          op_field_q <= '0;
+          op_field_log_q <= (CODE_W + 1)'(iss_op_field_log);
+          op_end_q <= PTR_W'((int'(iss_op_nf) << iss_op_field_log) + iss_op_hi);
         end
       end
+
+      // g pointer and field of the next read
       if (|rd_watch) begin
-        op_next_q <= op_next_q + 1'b1;
+        if (op_field_q == op_nf_q) begin
+          op_field_q <= '0;
+          op_next_q  <= op_next_q + 1'b1;
+        end else begin
+          op_field_q <= op_field_q + 1'b1;
+        end
       end
 
       // The scoreboard frees the killed slots at the handshake, and the
@@ -498,6 +553,8 @@ module dvr_formal_props #(
     rst_n,
     s_iss_valid,
     s_iss_ready,
+    s_iss_vsew,
+    s_iss_vlmul,
     s_iss_vl,
     s_iss_vstart,
     s_iss_vm,
@@ -510,6 +567,7 @@ module dvr_formal_props #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_nf,
     s_cmt_valid,
     s_cmt_tag,
     kill_valid,
@@ -559,6 +617,8 @@ module dvr_formal_props #(
   input logic rst_n;
   input logic s_iss_valid;
   input logic s_iss_ready;
+  input logic [CODE_W-1:0] s_iss_vsew;
+  input logic [CODE_W-1:0] s_iss_vlmul;
   input logic [VL_W-1:0] s_iss_vl;
   input logic [VL_W-1:0] s_iss_vstart;
   input logic s_iss_vm;
@@ -571,6 +631,7 @@ module dvr_formal_props #(
   input logic [REG_W-1:0] s_iss_vd_reg;
   input logic [CODE_W-1:0] s_iss_vd_eew;
   input logic s_iss_vd_elem0;
+  input logic [CODE_W-1:0] s_iss_nf;  // fields less one of vd and vs3
   input logic s_cmt_valid;
   input logic [TAG_W-1:0] s_cmt_tag;
   input logic kill_valid;  // accepted kill, one cycle after its handshake
@@ -702,6 +763,8 @@ module dvr_formal_props #(
       .rst_n(rst_n),
       .s_iss_valid(s_iss_valid),
       .s_iss_ready(s_iss_ready),
+      .s_iss_vsew(s_iss_vsew),
+      .s_iss_vlmul(s_iss_vlmul),
       .s_iss_vl(s_iss_vl),
       .s_iss_vstart(s_iss_vstart),
       .s_iss_vm(s_iss_vm),
@@ -714,6 +777,7 @@ module dvr_formal_props #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_iss_nf(s_iss_nf),
       .s_cmt_valid(s_cmt_valid),
       .s_cmt_tag(s_cmt_tag),
       .kill_valid(kill_valid),

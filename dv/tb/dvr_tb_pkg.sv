@@ -1052,6 +1052,7 @@ package dvr_tb_pkg;
 
     function void accept(bit ready, bit [7:0] tag_ready_now);
       int err;
+      instr_c owner;
       if (!d_valid) return;
       if (is_load && !cur.raw && ready != tag_ready_now[cur.tag])
         fail($sformatf(
@@ -1088,6 +1089,10 @@ package dvr_tb_pkg;
       end
       if (!cur.raw && cur.ins != null && cur.last) cur.ins.closed[cur.group] = now;
       err = dvr_model_write(cur.tag, cur.group, cur.data, cur.en, cur.last, -1);
+      if (cur.raw && err == 0 && cur.last) begin
+        owner = core.find_live(cur.tag);
+        if (owner != null) owner.closed[cur.group] = now;
+      end
       if (err == 0 && cur.ins != null) cur.ins.saved[cur.group] = 1;
       if (cur.intent >= 0 && err != cur.intent)
         fail($sformatf(

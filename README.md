@@ -309,9 +309,10 @@ Checks that are waived, excluded or not run for this release:
 - Two of the 43 mutants are waived as equivalent, each with its reason in
   `dv/mutants/mutants.tsv` (m03 in `dvr_body`, m10 in `dvr_chain`).
 - Coverage leaves out the constant functions of `dvr_spec.v`, which run only
-  at elaboration, and the bin of a read that merges several queued writes
-  (`dv/coverage/exclusions.txt`, see known issues). The runs it leaves out are
-  named with their reasons in `dv/coverage/runs.txt`.
+  at elaboration (`dv/coverage/exclusions.txt`). The bin of a read that
+  merges several queued writes, excluded in the release run, is now hit by
+  `tb/cov_merge/small/1`. The runs it leaves out are named with their reasons
+  in `dv/coverage/runs.txt`.
 - `make formal-order` and `make formal-top` are outside CI. The first holds
   the ordering invariant to seven cycles and does not prove it, and the
   second was not rerun on this release.
@@ -365,9 +366,6 @@ Each line is a missed target, a check that is not met, or a test listed in
   (+4.6 ps) but left the cross-lane port at -19.7 ps, so the config keeps no
   margin. Layout runs unit by unit at the smallest legal size, so paths
   that cross units are timed only in the flat synthesis.
-- The covergroup bin of a read that merges two or more queued writes is not
-  hit by any run since saves moved into their write's bank cycle, and is
-  excluded with that reason. A directed test for it is still to be written.
 - The second attempt at the clock, not taken: computing the cross-lane
   written flag from registered state and moving the transfer buffer's age
   order into a per-entry matrix removed both failing paths, but flat

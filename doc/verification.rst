@@ -402,6 +402,10 @@ load unit returns the groups of every field out of order and sometimes in
 two parts, and a fault is raised at the first element of the lowest group
 still open in any field. A speculative segment destination is held to
 RES_SPAN(nf x max(1, EMUL)) by the issue-ready check of the undo tests.
+The ordering properties of ``dv/checkers/dvr_formal_props.sv``, which run in
+every simulation, follow the fields as well. A watched word counts as
+written when it lies in the body of any field, and a watched segment vs3 is
+held to the segment-first order and the whole-operand WAR interval.
 
 =================  ==========================================================
 test               purpose
@@ -431,8 +435,10 @@ random_seg         the random mix with a quarter of its loads and stores
 random_spec_seg    the same with random kills and faults
 =================  ==========================================================
 
-The random mix draws segment operands only at ``seg_pct`` above 0, so the
-existing random runs keep their draws. The ISA comparison runs segment loads
+A tenth of the loads and stores of the random mix are drawn as segment
+operands (``seg_pct``, or ``+seg_pct=N``), with nf from 2 up to what fits in
+eight registers and a base that keeps the last field below v32. The ISA
+comparison runs segment loads
 and stores at nf 2, 3, 4 and 8, at EMUL 1/4 to 4, masked and from a nonzero
 vstart, and fault-only-first segment loads that run into an unmapped page.
 A segment store is checked by the memory it leaves, which the replay builds
@@ -446,7 +452,8 @@ checker            assertions
 =================  =========================================================
 dvr_top_chk        requests held until ready (environment), quiet during
                    reset, read data exactly three cycles after grant, all
-                   lanes take the same decisions
+                   lanes take the same decisions, a segment issue that
+                   declares vd and vs3 or a cross-lane vs3 refused
 dvr_chain_chk      tags in order, head and window, retire only when
                    committed, closed bits never clear, grant and accept only
                    for eligible requests, oldest open load progresses, load
@@ -630,6 +637,14 @@ cg_reset           a reset with a request offered at the issue, read, write,
                    load, cross-lane and kill ports
 cg_wrport          a port stage entry held by WAW and by WAR, an offer
                    refused with both pool entries full, the kept entry filled
+cg_segment         segment issues without error at nf 2, 3, 4 to 7 and 8,
+                   each as a load and as a store, at fractional EMUL and at
+                   EMUL 1, 2 and 4
+cg_segment_error   segment issues refused with ERR_EMUL, ERR_ALIGN and
+                   ERR_OPERAND
+cg_segment_flow    a read of a segment vs3 and a load return of a segment
+                   destination, each in a field above 0
+cg_segment_kill    a kill and a fault of a segment tag
 =================  ==========================================================
 
 - ERR_UNDO is reached only at the narrow build, by ``log_full``.

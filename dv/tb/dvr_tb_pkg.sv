@@ -1354,6 +1354,15 @@ package dvr_tb_pkg;
         best = i;
         break;
       end
+
+      // A refused test-made write gives way to a write of the named tag,
+      // or a stage full of younger writes held behind that tag never drains.
+      if (best >= 0 && !is_load && refused_last && core.oldest_valid)
+        foreach (pool[i])
+        if (!pool[i].raw && pool[i].avail <= now && pool[i].tag == core.oldest_tag) begin
+          best = i;
+          break;
+        end
       if (best < 0 && chance(idle_pct)) return;
       if (best < 0 && !is_load) begin
         named = -1;
@@ -3072,9 +3081,8 @@ package dvr_tb_pkg;
   endfunction
 
   // RANDOM INSTRUCTIONS
-  // Share of random loads and stores drawn as segment operands. Nothing is
-  // drawn for it at 0, so the other draws of a seed stay as they were.
-  int seg_pct = 0;
+  // Share of random loads and stores drawn as segment operands, in percent
+  int seg_pct = 10;
   int seg_issued;
 
   function automatic int emul_regs(int emul_log2);

@@ -803,21 +803,13 @@ module dvr_chain #(
       .op_base(op_base_reg),
       .op_ptr(op_ptr_reg),
       .op_hi(op_hi_reg),
+      .write_hold(write_hold),
+      .drain_hold(drain_hold),
       .tb_word(tb_word),
       .tb_clear(tb_flag)
   );
 
-  // No buffer entry leaves while a rollback holds the writes.
-  reg [TB_DEPTH-1:0] tb_drain;
-
-  always @* begin : p_tb_drain
-    integer e;
-    for (e = 0; e < TB_DEPTH; e = e + 1) begin
-      tb_drain[e] = drain_hold[tb_tag[e*TAG_W+:TAG_W]];
-    end
-  end
-
-  assign tb_clear = tb_flag & ~tb_drain & {TB_DEPTH{~write_hold}};
+  assign tb_clear = tb_flag;
 
   // LOAD ACCEPTANCE
   // A return of a tag killed in the cycle it leaves is dropped in its queue

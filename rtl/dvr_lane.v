@@ -323,6 +323,7 @@ module dvr_lane #(
       .ld_save(ld_save),
       .cmt_valid(cmt_valid_reg),
       .cmt_tag(cmt_tag_reg),
+      .kill_arriving(kill_valid),
       .kill_valid(kill_valid_reg),
       .kill_tag(kill_tag_reg),
       .kill_fault(kill_fault_reg),

@@ -1,4 +1,4 @@
-// WAW and WAR flags of the load transfer buffer entries, registered a cycle ahead of their leave.
+// WAW and WAR flags of the load transfer buffer entries, registered a cycle ahead of the bank pick.
 
 // The shared header and parameter list carry constants this unit does not use.
 /* verilator lint_off UNUSEDPARAM */
@@ -29,6 +29,8 @@ module dvr_tbflag #(
     op_base,
     op_ptr,
     op_hi,
+    write_hold,
+    drain_hold,
     tb_word,
     tb_clear
 );
@@ -61,11 +63,15 @@ module dvr_tbflag #(
   input [NOPS*PTR_W-1:0] op_ptr;
   input [NOPS*PTR_W-1:0] op_hi;
 
+  // ROLLBACK HOLDS
+  input write_hold;
+  input [NSLOT-1:0] drain_hold;
+
   // FLAGS
   output [TB_DEPTH*WORD_W-1:0] tb_word;
   output [TB_DEPTH-1:0] tb_clear;
 
-  reg  [TB_DEPTH-1:0] tb_clear_reg;
+  reg [TB_DEPTH-1:0] tb_clear_reg;
   wire [TB_DEPTH-1:0] tb_clear_next;
 
   // A return taken this cycle gets its flag from the same check, so it can
@@ -95,7 +101,7 @@ module dvr_tbflag #(
       .read_hit(push_war)
   );
 
-  wire push_clear = valid[push_tag] & ~push_waw & ~push_war;
+  wire push_clear = valid[push_tag] & ~push_waw & ~push_war & ~drain_hold[push_tag];
 
   genvar ge;
   generate
@@ -152,9 +158,11 @@ module dvr_tbflag #(
       // Hazards against older slots only ever clear, so a flag taken a
       // cycle early still holds when the entry leaves. The slot is not
       // checked, because a faulting tag's kept entries stay after its slot
-      // is freed and must still leave.
-      assign tb_clear_next[ge] = tb_alloc[ge] ? push_clear :
-          (tb_valid[ge] & ~tb_leave[ge] & ~waw & ~war);
+      // is freed and must still leave. The drain hold of a tag is only ever
+      // set when the tag has no entry here, so it can be read a cycle
+      // early too.
+      assign tb_clear_next[ge] = ~write_hold & (tb_alloc[ge] ? push_clear :
+          (tb_valid[ge] & ~tb_leave[ge] & ~waw & ~war & ~drain_hold[tag]));
     end
   endgenerate
 

@@ -52,6 +52,7 @@ module dvr_wrbuf #(
     ld_save,
     cmt_valid,
     cmt_tag,
+    kill_arriving,
     kill_valid,
     kill_tag,
     kill_fault,
@@ -134,6 +135,7 @@ module dvr_wrbuf #(
   input wire ld_save;
   input wire cmt_valid;
   input wire [TAG_W-1:0] cmt_tag;
+  input wire kill_arriving;  // the lane registers a kill now, so kill_valid follows
   input wire kill_valid;
   input wire [TAG_W-1:0] kill_tag;
   input wire kill_fault;
@@ -203,25 +205,25 @@ module dvr_wrbuf #(
   // cycle included. A fault keeps the faulting tag's entries of kill_group
   // and below, trims those of kill_group to the bytes below the fault and
   // clears the tag's save flags. A commit clears the save flags of its tag.
+  // The rules of a pushed write are taken from its port, beside the bank
+  // pick, and a dropped push still takes its slot, which leaves unwritten.
   reg [NQ-1:0] wq_drop;
   reg [NQ-1:0] wq_trim;
   reg [NQ-1:0] wq_unsave;
   reg [TB_DEPTH-1:0] tb_drop;
   reg [TB_DEPTH-1:0] tb_trim;
   reg [TB_DEPTH-1:0] tb_unsave;
-  reg [BANKS-1:0] push_drop;
-  reg [BANKS-1:0] push_trim;
-  reg [BANKS-1:0] push_unsave;
+  reg [NW-1:0] wr_drop;
+  reg [NW-1:0] wr_trim;
+  reg [NW-1:0] wr_unsave;
   reg ld_kill;
   reg ld_trim;
   reg ld_unsave;
-  reg [BANKS*TAG_W-1:0] wq_push_tag;
-  reg [BANKS*GRP_W-1:0] wq_push_group;
 
   always @* begin : c_rules
     integer e;
     integer i;
-    integer b;
+    integer p;
     reg [TAG_W-1:0] tag;
     reg [GRP_W-1:0] group;
     reg faulting;
@@ -243,13 +245,13 @@ module dvr_wrbuf #(
       tb_unsave[i] = faulting | (cmt_valid & (tag == cmt_tag));
     end
 
-    for (b = 0; b < BANKS; b = b + 1) begin
-      tag = wq_push_tag[b*TAG_W+:TAG_W];
-      group = wq_push_group[b*GRP_W+:GRP_W];
+    for (p = 0; p < NW; p = p + 1) begin
+      tag = wr_tag[p*TAG_W+:TAG_W];
+      group = wr_group[p*GRP_W+:GRP_W];
       faulting = kill_valid & kill_fault & (tag == kill_tag);
-      push_drop[b] = kill_valid & kill_set[tag] & ~(faulting & (group <= kill_group));
-      push_trim[b] = faulting & (group == kill_group);
-      push_unsave[b] = faulting | (cmt_valid & (tag == cmt_tag));
+      wr_drop[p] = kill_valid & kill_set[tag] & ~(faulting & (group <= kill_group));
+      wr_trim[p] = faulting & (group == kill_group);
+      wr_unsave[p] = faulting | (cmt_valid & (tag == cmt_tag));
     end
 
     faulting  = kill_valid & kill_fault & (ld_tag == kill_tag);
@@ -258,41 +260,26 @@ module dvr_wrbuf #(
     ld_unsave = faulting | (cmt_valid & (ld_tag == cmt_tag));
   end
 
-  // ELIGIBLE ENTRIES
-  // Flag set, no earlier return of its tag and group held
-  reg [TB_DEPTH-1:0] tb_eligible;
+  // TAG ORDER
+  // The order of the buffer's tags comes from the previous cycle's head. The
+  // head never moves past a tag that still has an entry here, so the order
+  // of the tags held is the same under either head. Entry i goes before
+  // entry j when its tag is older, or when both have one tag and i arrived
+  // first.
+  reg [TAG_W-1:0] head_last_reg;
+  reg [TB_DEPTH*TB_DEPTH-1:0] tb_first;  // bit i*TB_DEPTH+j: i goes before j
 
-  always @* begin : c_eligible
+  always @* begin : c_order
     integer i;
     integer j;
-    for (j = 0; j < TB_DEPTH; j = j + 1) begin
-      tb_eligible[j] = tb_valid_reg[j] & tb_clear[j];
-      for (i = 0; i < TB_DEPTH; i = i + 1) begin
-        if (tb_valid_reg[i] && tb_ahead_reg[i*TB_DEPTH+j]) begin
-          tb_eligible[j] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // TAG ORDER
-  // The order of the buffer's tags comes from the previous cycle's head, so
-  // the head tag reaches the bank pick only through the nominee's rank. The
-  // head never moves past a tag that still has an entry here, so the order
-  // of the tags held is the same under either head.
-  reg [TAG_W-1:0] head_last_reg;
-  reg [NSLOT*NSLOT-1:0] tag_older;  // bit s*NSLOT+t: tag s older than tag t
-
-  always @* begin : c_tag_order
-    integer s;
-    integer t;
-    reg [TAG_W-1:0] rank_s;
-    reg [TAG_W-1:0] rank_t;
-    for (s = 0; s < NSLOT; s = s + 1) begin
-      for (t = 0; t < NSLOT; t = t + 1) begin
-        rank_s = s[TAG_W-1:0] - head_last_reg;
-        rank_t = t[TAG_W-1:0] - head_last_reg;
-        tag_older[s*NSLOT+t] = rank_s < rank_t;
+    reg [TAG_W-1:0] rank_i;
+    reg [TAG_W-1:0] rank_j;
+    for (i = 0; i < TB_DEPTH; i = i + 1) begin
+      for (j = 0; j < TB_DEPTH; j = j + 1) begin
+        rank_i = tb_tag_reg[i*TAG_W+:TAG_W] - head_last_reg;
+        rank_j = tb_tag_reg[j*TAG_W+:TAG_W] - head_last_reg;
+        tb_first[i*TB_DEPTH+j] = (rank_i < rank_j) ||
+            (rank_i == rank_j && tb_before_reg[i*TB_DEPTH+j]);
       end
     end
   end
@@ -305,13 +292,104 @@ module dvr_wrbuf #(
     end
   end
 
+  // ELIGIBLE ENTRIES
+  // Flag set, not dropped now, and no earlier return of its tag and group
+  // held without its flag. An earlier return that has its flag goes first
+  // by the order above, so partial returns of a group leave in arrival
+  // order one per cycle.
+  reg [TB_DEPTH-1:0] tb_eligible;
+
+  always @* begin : c_eligible
+    integer i;
+    integer j;
+    for (j = 0; j < TB_DEPTH; j = j + 1) begin
+      tb_eligible[j] = tb_valid_reg[j] & tb_clear[j] & ~tb_drop[j];
+      for (i = 0; i < TB_DEPTH; i = i + 1) begin
+        if (tb_valid_reg[i] && !tb_clear[i] && tb_ahead_reg[i*TB_DEPTH+j]) begin
+          tb_eligible[j] = 1'b0;
+        end
+      end
+    end
+  end
+
   // BANK NOMINEES
-  reg [BANKS*TB_DEPTH-1:0] tb_nominee;
+  // Each bank's nominee is picked a cycle ahead, the first eligible entry
+  // of the bank in the order above. When the nominee leaves, the pick for
+  // the next cycle leaves it out.
+  reg [BANKS*TB_DEPTH-1:0] tb_nominee_reg;  // this cycle's nominee, picked in the last
+  reg [BANKS*TB_DEPTH-1:0] tb_nominee_next;
+  reg [BANKS-1:0] tb_nom_valid_reg;
+  reg [BANKS-1:0] tb_nom_valid_next;
+  reg [BANKS*TAG_W-1:0] tb_nom_tag_reg;
+  reg [BANKS*TAG_W-1:0] tb_nom_tag_next;
+  reg [BANKS-1:0] tb_take;
+
+  always @* begin : c_nominee_next
+    integer b;
+    integer i;
+    integer j;
+    reg [TB_DEPTH-1:0] at_bank;
+    reg [TB_DEPTH-1:0] at_bank_rest;
+    reg [TB_DEPTH-1:0] pick;
+    reg [TB_DEPTH-1:0] pick_rest;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      for (i = 0; i < TB_DEPTH; i = i + 1) begin
+        at_bank[i] = tb_eligible[i] & (tb_bank_reg[i*BANK_W+:BANK_W] == b[BANK_W-1:0]);
+      end
+      at_bank_rest = at_bank & ~tb_nominee_reg[b*TB_DEPTH+:TB_DEPTH];
+
+      for (j = 0; j < TB_DEPTH; j = j + 1) begin
+        pick[j] = at_bank[j];
+        pick_rest[j] = at_bank_rest[j];
+        for (i = 0; i < TB_DEPTH; i = i + 1) begin
+          if (i != j && tb_first[i*TB_DEPTH+j]) begin
+            if (at_bank[i]) begin
+              pick[j] = 1'b0;
+            end
+            if (at_bank_rest[i]) begin
+              pick_rest[j] = 1'b0;
+            end
+          end
+        end
+      end
+
+      if (tb_take[b]) begin
+        tb_nominee_next[b*TB_DEPTH+:TB_DEPTH] = pick_rest;
+        tb_nom_valid_next[b] = |at_bank_rest;
+      end else begin
+        tb_nominee_next[b*TB_DEPTH+:TB_DEPTH] = pick;
+        tb_nom_valid_next[b] = |at_bank;
+      end
+
+      tb_nom_tag_next[b*TAG_W+:TAG_W] = {TAG_W{1'b0}};
+      for (i = 0; i < TB_DEPTH; i = i + 1) begin
+        if (tb_nominee_next[b*TB_DEPTH+i]) begin
+          tb_nom_tag_next[b*TAG_W+:TAG_W] = tb_nom_tag_next[b*TAG_W+:TAG_W] |
+              tb_tag_reg[i*TAG_W+:TAG_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tb_nominee_reg   <= {BANKS * TB_DEPTH{1'b0}};
+      tb_nom_valid_reg <= {BANKS{1'b0}};
+    end else begin
+      tb_nominee_reg   <= tb_nominee_next;
+      tb_nom_valid_reg <= tb_nom_valid_next;
+    end
+    tb_nom_tag_reg <= tb_nom_tag_next;
+  end
+
+  // NOMINEE FIELDS
+  // No entry leaves in the two cycles the kill takes to reach these
+  // registers. The flags are low from then until rollback done.
   reg [BANKS-1:0] tb_nom_valid;
   reg [BANKS*TAG_W-1:0] tb_nom_age;
-  reg [BANKS*TAG_W-1:0] tb_nom_tag;
   reg [BANKS*GRP_W-1:0] tb_nom_group;
   reg [BANKS-1:0] tb_nom_save;
+  reg [BANKS-1:0] tb_nom_unsave;
   reg [BANKS*ROW_W-1:0] tb_nom_row;
   reg [BANKS*LANE_BYTES-1:0] tb_nom_be;
   reg [BANKS*WORD_BITS-1:0] tb_nom_data;
@@ -319,60 +397,21 @@ module dvr_wrbuf #(
   always @* begin : c_nominee
     integer b;
     integer i;
-    integer j;
-    integer s;
-    integer t;
-    reg [TB_DEPTH-1:0] at_bank;
-    reg [NSLOT-1:0] present;
-    reg [NSLOT-1:0] oldest;
-    reg [TB_DEPTH-1:0] cand;
     for (b = 0; b < BANKS; b = b + 1) begin
-      for (i = 0; i < TB_DEPTH; i = i + 1) begin
-        at_bank[i] = tb_eligible[i] && tb_bank_reg[i*BANK_W+:BANK_W] == b[BANK_W-1:0];
-      end
-
-      // Oldest tag present
-      present = {NSLOT{1'b0}};
-      for (i = 0; i < TB_DEPTH; i = i + 1) begin
-        if (at_bank[i]) begin
-          present[tb_tag_reg[i*TAG_W+:TAG_W]] = 1'b1;
-        end
-      end
-      for (t = 0; t < NSLOT; t = t + 1) begin
-        oldest[t] = present[t];
-        for (s = 0; s < NSLOT; s = s + 1) begin
-          if (present[s] && tag_older[s*NSLOT+t]) begin
-            oldest[t] = 1'b0;
-          end
-        end
-      end
-
-      // Earliest arrival of that tag
-      for (i = 0; i < TB_DEPTH; i = i + 1) begin
-        cand[i] = at_bank[i] & oldest[tb_tag_reg[i*TAG_W+:TAG_W]];
-      end
-      for (j = 0; j < TB_DEPTH; j = j + 1) begin
-        tb_nominee[b*TB_DEPTH+j] = cand[j];
-        for (i = 0; i < TB_DEPTH; i = i + 1) begin
-          if (cand[i] && tb_before_reg[i*TB_DEPTH+j]) begin
-            tb_nominee[b*TB_DEPTH+j] = 1'b0;
-          end
-        end
-      end
-
-      tb_nom_valid[b] = |at_bank;
-      tb_nom_tag[b*TAG_W+:TAG_W] = {TAG_W{1'b0}};
+      tb_nom_valid[b] = tb_nom_valid_reg[b] & ~kill_arriving & ~kill_valid;
+      tb_nom_age[b*TAG_W+:TAG_W] = tb_nom_tag_reg[b*TAG_W+:TAG_W] - head_tag;
       tb_nom_group[b*GRP_W+:GRP_W] = {GRP_W{1'b0}};
       tb_nom_save[b] = 1'b0;
+      tb_nom_unsave[b] = 1'b0;
       tb_nom_row[b*ROW_W+:ROW_W] = {ROW_W{1'b0}};
       tb_nom_be[b*LANE_BYTES+:LANE_BYTES] = {LANE_BYTES{1'b0}};
       tb_nom_data[b*WORD_BITS+:WORD_BITS] = {WORD_BITS{1'b0}};
       for (i = 0; i < TB_DEPTH; i = i + 1) begin
-        if (tb_nominee[b*TB_DEPTH+i]) begin
-          tb_nom_tag[b*TAG_W+:TAG_W] = tb_nom_tag[b*TAG_W+:TAG_W] | tb_tag_reg[i*TAG_W+:TAG_W];
+        if (tb_nominee_reg[b*TB_DEPTH+i]) begin
           tb_nom_group[b*GRP_W+:GRP_W] = tb_nom_group[b*GRP_W+:GRP_W] |
               tb_group_reg[i*GRP_W+:GRP_W];
           tb_nom_save[b] = tb_nom_save[b] | tb_save_reg[i];
+          tb_nom_unsave[b] = tb_nom_unsave[b] | tb_unsave[i];
           tb_nom_row[b*ROW_W+:ROW_W] = tb_nom_row[b*ROW_W+:ROW_W] | tb_row_reg[i*ROW_W+:ROW_W];
           tb_nom_be[b*LANE_BYTES+:LANE_BYTES] = tb_nom_be[b*LANE_BYTES+:LANE_BYTES] |
               tb_be_reg[i*LANE_BYTES+:LANE_BYTES];
@@ -380,7 +419,6 @@ module dvr_wrbuf #(
               tb_data_reg[i*WORD_BITS+:WORD_BITS];
         end
       end
-      tb_nom_age[b*TAG_W+:TAG_W] = tb_nom_tag[b*TAG_W+:TAG_W] - head_tag;
     end
   end
 
@@ -391,7 +429,6 @@ module dvr_wrbuf #(
   reg [NW-1:0] wr_pick;
   reg [BANKS-1:0] tb_pick;
   reg [BANKS-1:0] wq_room;
-  reg [BANKS-1:0] tb_take;
 
   always @* begin : c_pick
     integer b;
@@ -438,13 +475,16 @@ module dvr_wrbuf #(
     integer b;
     tb_leave = {TB_DEPTH{1'b0}};
     for (b = 0; b < BANKS; b = b + 1) begin
-      tb_leave = tb_leave | (tb_nominee[b*TB_DEPTH+:TB_DEPTH] & {TB_DEPTH{tb_take[b]}});
+      tb_leave = tb_leave | (tb_nominee_reg[b*TB_DEPTH+:TB_DEPTH] & {TB_DEPTH{tb_take[b]}});
     end
   end
 
   // QUEUE PUSH
   reg [BANKS-1:0] wq_push;
+  reg [BANKS-1:0] wq_push_drop;
   reg [BANKS-1:0] wq_push_save;
+  reg [BANKS*TAG_W-1:0] wq_push_tag;
+  reg [BANKS*GRP_W-1:0] wq_push_group;
   reg [BANKS*ROW_W-1:0] wq_push_row;
   reg [BANKS*LANE_BYTES-1:0] wq_push_be;
   reg [BANKS*WORD_BITS-1:0] wq_push_data;
@@ -455,9 +495,10 @@ module dvr_wrbuf #(
     reg push_hit;
     for (b = 0; b < BANKS; b = b + 1) begin
       wq_push[b] = tb_take[b];
-      wq_push_tag[b*TAG_W+:TAG_W] = {TAG_W{tb_take[b]}} & tb_nom_tag[b*TAG_W+:TAG_W];
+      wq_push_drop[b] = 1'b0;
+      wq_push_tag[b*TAG_W+:TAG_W] = {TAG_W{tb_take[b]}} & tb_nom_tag_reg[b*TAG_W+:TAG_W];
       wq_push_group[b*GRP_W+:GRP_W] = {GRP_W{tb_take[b]}} & tb_nom_group[b*GRP_W+:GRP_W];
-      wq_push_save[b] = tb_take[b] & tb_nom_save[b];
+      wq_push_save[b] = tb_take[b] & tb_nom_save[b] & ~tb_nom_unsave[b];
       wq_push_row[b*ROW_W+:ROW_W] = {ROW_W{tb_take[b]}} & tb_nom_row[b*ROW_W+:ROW_W];
       wq_push_be[b*LANE_BYTES+:LANE_BYTES] = {LANE_BYTES{tb_take[b]}} &
           tb_nom_be[b*LANE_BYTES+:LANE_BYTES];
@@ -466,15 +507,17 @@ module dvr_wrbuf #(
       for (p = 0; p < NW; p = p + 1) begin
         push_hit = wr_accept[p] && wr_bank[p*BANK_W+:BANK_W] == b[BANK_W-1:0];
         wq_push[b] = wq_push[b] | push_hit;
+        wq_push_drop[b] = wq_push_drop[b] | (push_hit & wr_drop[p]);
         wq_push_tag[b*TAG_W+:TAG_W] = wq_push_tag[b*TAG_W+:TAG_W] |
             ({TAG_W{push_hit}} & wr_tag[p*TAG_W+:TAG_W]);
         wq_push_group[b*GRP_W+:GRP_W] = wq_push_group[b*GRP_W+:GRP_W] |
             ({GRP_W{push_hit}} & wr_group[p*GRP_W+:GRP_W]);
-        wq_push_save[b] = wq_push_save[b] | (push_hit & wr_save[p]);
+        wq_push_save[b] = wq_push_save[b] | (push_hit & wr_save[p] & ~wr_unsave[p]);
         wq_push_row[b*ROW_W+:ROW_W] = wq_push_row[b*ROW_W+:ROW_W] |
             ({ROW_W{push_hit}} & wr_row[p*ROW_W+:ROW_W]);
         wq_push_be[b*LANE_BYTES+:LANE_BYTES] = wq_push_be[b*LANE_BYTES+:LANE_BYTES] |
-            ({LANE_BYTES{push_hit}} & wr_be[p*LANE_BYTES+:LANE_BYTES]);
+            ({LANE_BYTES{push_hit}} & wr_be[p*LANE_BYTES+:LANE_BYTES] &
+             ~({LANE_BYTES{wr_trim[p]}} & kill_be));
         wq_push_data[b*WORD_BITS+:WORD_BITS] = wq_push_data[b*WORD_BITS+:WORD_BITS] |
             ({WORD_BITS{push_hit}} & wr_data[p*WORD_BITS+:WORD_BITS]);
       end
@@ -492,7 +535,6 @@ module dvr_wrbuf #(
   reg [BANKS*WQ_IDX_W-1:0] wq_head;
   reg [BANKS*WQ_IDX_W-1:0] wq_tail;
   reg [BANKS-1:0] wq_pop;
-  reg [BANKS-1:0] wq_push_go;
 
   genvar gb;
   generate
@@ -514,7 +556,6 @@ module dvr_wrbuf #(
         wq_head[gb*WQ_IDX_W+:WQ_IDX_W] = head;
         wq_tail[gb*WQ_IDX_W+:WQ_IDX_W] = {BANK, wq_wr_ptr_reg[gb*WQ_PTR_W+:WQ_PTR_W]};
         wq_pop[gb] = head_leave;
-        wq_push_go[gb] = wq_push[gb] & ~push_drop[gb];
         restore_ready[gb] = ~wq_granted_reg[gb];
 
         // An empty slot behind the head is never valid
@@ -553,13 +594,13 @@ module dvr_wrbuf #(
         wq_save_next[wq_head[b*WQ_IDX_W+:WQ_IDX_W]] = 1'b0;
         wq_rd_ptr_next[b*WQ_PTR_W+:WQ_PTR_W] = wq_rd_ptr_reg[b*WQ_PTR_W+:WQ_PTR_W] + 1'b1;
       end
-      if (wq_push_go[b]) begin
-        wq_valid_next[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]] = 1'b1;
-        wq_save_next[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]] = wq_push_save[b] & ~push_unsave[b];
+      if (wq_push[b]) begin
+        wq_valid_next[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]] = ~wq_push_drop[b];
+        wq_save_next[wq_tail[b*WQ_IDX_W+:WQ_IDX_W]] = wq_push_save[b] & ~wq_push_drop[b];
         wq_wr_ptr_next[b*WQ_PTR_W+:WQ_PTR_W] = wq_wr_ptr_reg[b*WQ_PTR_W+:WQ_PTR_W] + 1'b1;
       end
       wq_count_next[b*WQ_CNT_W+:WQ_CNT_W] = wq_count_reg[b*WQ_CNT_W+:WQ_CNT_W] +
-          {{(WQ_CNT_W - 1) {1'b0}}, wq_push_go[b]} - {{(WQ_CNT_W - 1) {1'b0}}, wq_pop[b]};
+          {{(WQ_CNT_W - 1) {1'b0}}, wq_push[b]} - {{(WQ_CNT_W - 1) {1'b0}}, wq_pop[b]};
     end
   end
 
@@ -596,12 +637,11 @@ module dvr_wrbuf #(
     for (b = 0; b < BANKS; b = b + 1) begin
       land_tag_reg[b*TAG_W+:TAG_W] <= wq_tag_reg[wq_head[b*WQ_IDX_W+:WQ_IDX_W]*TAG_W+:TAG_W];
       tail = wq_tail[b*WQ_IDX_W+:WQ_IDX_W];
-      if (wq_push_go[b]) begin
+      if (wq_push[b]) begin
         wq_tag_reg[tail*TAG_W+:TAG_W] <= wq_push_tag[b*TAG_W+:TAG_W];
         wq_group_reg[tail*GRP_W+:GRP_W] <= wq_push_group[b*GRP_W+:GRP_W];
         wq_row_reg[tail] <= wq_push_row[b*ROW_W+:ROW_W];
-        wq_be_reg[tail] <= wq_push_be[b*LANE_BYTES+:LANE_BYTES] &
-            ~({LANE_BYTES{push_trim[b]}} & kill_be);
+        wq_be_reg[tail] <= wq_push_be[b*LANE_BYTES+:LANE_BYTES];
         wq_data_reg[tail] <= wq_push_data[b*WORD_BITS+:WORD_BITS];
       end
     end
@@ -659,7 +699,7 @@ module dvr_wrbuf #(
           tb_before_next[i*TB_DEPTH+j] = 1'b0;
           tb_before_next[j*TB_DEPTH+i] = j != i;
           tb_ahead_next[i*TB_DEPTH+j] = 1'b0;
-          tb_ahead_next[j*TB_DEPTH+i]  = j != i && tb_valid_reg[j] &&
+          tb_ahead_next[j*TB_DEPTH+i] = j != i && tb_valid_reg[j] &&
               tb_tag_reg[j*TAG_W+:TAG_W] == ld_tag && tb_group_reg[j*GRP_W+:GRP_W] == ld_group;
         end
       end

@@ -42,6 +42,7 @@ module dvr_wrbuf_chk #(
     wq_push_data,
     wq_pop,
     tb_valid_reg,
+    kill_arriving,
     kill_valid,
     kill_tag,
     kill_fault,
@@ -105,6 +106,7 @@ module dvr_wrbuf_chk #(
   input logic [BANKS*WORD_BITS-1:0] wq_push_data;
   input logic [BANKS-1:0] wq_pop;
   input logic [TB_DEPTH-1:0] tb_valid_reg;
+  input logic kill_arriving;
   input logic kill_valid;
   input logic [TAG_W-1:0] kill_tag;
   input logic kill_fault;
@@ -220,19 +222,40 @@ module dvr_wrbuf_chk #(
   end
 
   // ELIGIBILITY AND RANK
+  // An entry is eligible with its flag set, not dropped now and no earlier
+  // return of its tag and group held without its flag. A bank's nominee is
+  // taken from the eligible entries of the previous cycle that did not
+  // leave then, and none leaves while a kill comes in.
   logic [TB_DEPTH-1:0] eligible;
+  logic [TB_DEPTH-1:0] stays_eligible;  // eligible and not leaving
+  logic [TB_DEPTH-1:0] stays_eligible_q;
+  logic [TB_DEPTH-1:0] goes_first;  // no entry that stays eligible goes before it in its bank
+  logic [TB_DEPTH-1:0] goes_first_q;
   logic [TAG_W-1:0] rank[TB_DEPTH];
   logic [BANKS-1:0] bank_room;
-  logic [BANKS-1:0] bank_wanted;  // an eligible entry maps to the bank
+  logic [BANKS-1:0] bank_wanted;  // the bank has a nominee this cycle
+  logic kill_hold;
+
+  assign kill_hold = kill_arriving || kill_valid;
 
   always_comb begin
     for (int i = 0; i < TB_DEPTH; i++) begin
       rank[i] = shadow_tag[i] - head_tag;
-      eligible[i] = shadow_valid[i] && tb_clear[i];
+      eligible[i] = shadow_valid[i] && tb_clear[i] && !kill_drops(shadow_tag[i], shadow_group[i]);
       for (int j = 0; j < TB_DEPTH; j++) begin
-        if (shadow_valid[j] && shadow_tag[j] == shadow_tag[i] &&
+        if (shadow_valid[j] && !tb_clear[j] && shadow_tag[j] == shadow_tag[i] &&
             shadow_group[j] == shadow_group[i] && shadow_seq[j] < shadow_seq[i]) begin
           eligible[i] = 1'b0;
+        end
+      end
+      stays_eligible[i] = eligible[i] && !tb_leave[i];
+    end
+    for (int i = 0; i < TB_DEPTH; i++) begin
+      goes_first[i] = 1'b1;
+      for (int j = 0; j < TB_DEPTH; j++) begin
+        if (j != i && stays_eligible[j] && shadow_bank[j] == shadow_bank[i] &&
+            (rank[j] < rank[i] || (rank[j] == rank[i] && shadow_seq[j] < shadow_seq[i]))) begin
+          goes_first[i] = 1'b0;
         end
       end
     end
@@ -240,9 +263,16 @@ module dvr_wrbuf_chk #(
       bank_room[b]   = wq_count_reg[b*WQ_CNT_W+:WQ_CNT_W] < WQ_DEPTH;
       bank_wanted[b] = 1'b0;
       for (int i = 0; i < TB_DEPTH; i++) begin
-        if (eligible[i] && shadow_bank[i] == BANK_W'(b)) bank_wanted[b] = 1'b1;
+        if (stays_eligible_q[i] && shadow_bank[i] == BANK_W'(b) && !kill_hold) begin
+          bank_wanted[b] = 1'b1;
+        end
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    stays_eligible_q <= rst_n ? stays_eligible : '0;
+    goes_first_q <= goes_first;
   end
 
   // BANK QUEUES
@@ -340,8 +370,9 @@ module dvr_wrbuf_chk #(
         count != 0 && (!wq_valid_reg[head] || wq_drop[head]) |->
         wq_pop[b] && bank_wr_en[b] == restore_take);
 
-    // A held return whose flag is set never waits behind a blocked one: its
-    // bank takes a write whenever the queue has room.
+    // A return eligible in the previous cycle never waits behind a blocked
+    // one: its bank takes a write whenever the queue has room and no kill
+    // comes in.
     a_clear_not_held :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         bank_wanted[b] && bank_room[b] |-> wq_push[b]);
@@ -356,16 +387,12 @@ module dvr_wrbuf_chk #(
   always_comb begin
     for (int i = 0; i < TB_DEPTH; i++) begin
       leave_order_ok[i]  = 1'b1;
-      leave_oldest_ok[i] = 1'b1;
+      leave_oldest_ok[i] = stays_eligible_q[i] && goes_first_q[i];
       leave_port_ok[i]   = 1'b1;
       for (int j = 0; j < TB_DEPTH; j++) begin
         if (shadow_valid[j] && shadow_tag[j] == shadow_tag[i] &&
             shadow_group[j] == shadow_group[i] && shadow_seq[j] < shadow_seq[i]) begin
           leave_order_ok[i] = 1'b0;
-        end
-        if (j != i && eligible[j] && shadow_bank[j] == shadow_bank[i] &&
-            (rank[j] < rank[i] || (rank[j] == rank[i] && shadow_seq[j] < shadow_seq[i]))) begin
-          leave_oldest_ok[i] = 1'b0;
         end
       end
       for (int p = 0; p < NW; p++) begin
@@ -382,10 +409,10 @@ module dvr_wrbuf_chk #(
   end
 
   // OLDEST TAG WAIT
-  // Cycles an eligible entry of rank 0 has found its bank free of write
-  // ports with room in the queue and still not left. Only returns of the
-  // same tag that arrived earlier can go first, so the count stays below
-  // TB_DEPTH.
+  // Cycles an entry of rank 0, eligible a cycle before, has found its bank
+  // free of write ports with room in the queue and no kill coming in, and
+  // still not left. Only returns of the same tag that arrived earlier can go
+  // first, so the count stays below TB_DEPTH.
   logic [WAIT_W-1:0] oldest_wait[TB_DEPTH];
   logic [TB_DEPTH-1:0] oldest_passed;
 
@@ -396,14 +423,14 @@ module dvr_wrbuf_chk #(
       for (int p = 0; p < NW; p++) begin
         if (wr_accept[p] && wr_bank[p*BANK_W+:BANK_W] == shadow_bank[i]) port_took = 1'b1;
       end
-      oldest_passed[i] = eligible[i] && rank[i] == '0 && !tb_leave[i] && !port_took &&
-          bank_room[shadow_bank[i]];
+      oldest_passed[i] = stays_eligible_q[i] && rank[i] == '0 && !tb_leave[i] && !port_took &&
+          bank_room[shadow_bank[i]] && !kill_hold;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < TB_DEPTH; i++) begin
-      if (!rst_n || !eligible[i] || rank[i] != '0 || tb_leave[i]) begin
+      if (!rst_n || !stays_eligible_q[i] || rank[i] != '0 || tb_leave[i]) begin
         oldest_wait[i] <= '0;
       end else if (oldest_passed[i] && oldest_wait[i] != '1) begin
         oldest_wait[i] <= oldest_wait[i] + 1'b1;
@@ -421,7 +448,8 @@ module dvr_wrbuf_chk #(
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) tb_leave[e] |-> shadow_valid[e]);
 
     a_leave_flagged :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) tb_leave[e] |-> tb_clear[e]);
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        tb_leave[e] |-> stays_eligible_q[e] && !kill_hold);
 
     a_arrival_order :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) tb_leave[e] |-> leave_order_ok[e]);

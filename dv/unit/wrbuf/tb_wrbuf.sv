@@ -59,6 +59,7 @@ module tb #(
   logic ld_save;
   logic cmt_valid;
   logic [TAG_W-1:0] cmt_tag;
+  logic kill_arriving;
   logic kill_valid;
   logic [TAG_W-1:0] kill_tag;
   logic kill_fault;
@@ -129,6 +130,7 @@ module tb #(
       .ld_save(ld_save),
       .cmt_valid(cmt_valid),
       .cmt_tag(cmt_tag),
+      .kill_arriving(kill_arriving),
       .kill_valid(kill_valid),
       .kill_tag(kill_tag),
       .kill_fault(kill_fault),
@@ -208,7 +210,6 @@ module tb #(
     return model_entry[i].tag == model_entry[j].tag && model_entry[i].group == model_entry[j].group;
   endfunction
 
-  // An entry may leave with its flag set and no earlier return of its group held
   // Kill, fault and commit rules for an entry of tag and group
   function automatic bit drops(input logic [TAG_W-1:0] tag, input logic [GRP_W-1:0] group);
     return kill_valid && kill_set[tag] && !(kill_fault && tag == kill_tag && group <= kill_group);
@@ -222,12 +223,35 @@ module tb #(
     return kill_valid && kill_fault && tag == kill_tag || cmt_valid && tag == cmt_tag;
   endfunction
 
+  // An entry may be nominated with its flag set, not dropped now, and no
+  // earlier return of its group held without its flag
   function automatic logic model_eligible(input int i);
     if (!model_valid[i] || !clear_q[i]) return 1'b0;
+    if (drops(model_entry[i].tag, model_entry[i].group)) return 1'b0;
     for (int j = 0; j < TB_DEPTH; j++) begin
-      if (model_valid[j] && j != i && same_group(i, j) && model_id[j] < model_id[i]) return 1'b0;
+      if (model_valid[j] && !clear_q[j] && j != i && same_group(i, j) &&
+          model_id[j] < model_id[i])
+        return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // First eligible entry of a bank by the previous cycle's head, then by
+  // arrival, leaving one entry out
+  function automatic int model_first(input logic [TB_DEPTH-1:0] eligible, input int b,
+                                     input int skip);
+    int best;
+    best = -1;
+    for (int i = 0; i < TB_DEPTH; i++) begin
+      if (eligible[i] && model_entry[i].bank == b && i != skip) begin
+        if (best < 0 || rank_last(model_entry[i].tag) < rank_last(model_entry[best].tag) ||
+            rank_last(model_entry[i].tag) == rank_last(model_entry[best].tag) &&
+            model_id[i] < model_id[best]) begin
+          best = i;
+        end
+      end
+    end
+    return best;
   endfunction
 
   // STIMULUS KNOBS
@@ -345,6 +369,10 @@ module tb #(
     logic [BANKS-1:0] exp_take;
     logic [TB_DEPTH-1:0] exp_leave;
     logic [TB_DEPTH-1:0] eligible;
+    logic [TB_DEPTH-1:0] eligible_q;
+    int nominee_q[BANKS];  // picked a cycle ahead
+    int nominee_next[BANKS];
+    bit kill_coming;
     logic [BANKS-1:0] exp_pop;
     logic [BANKS-1:0] exp_write;
     logic [BANKS-1:0] exp_restore;
@@ -367,7 +395,10 @@ module tb #(
     phase_left = 0;
     reset_left = 3;
     save_grant = '0;
+    eligible_q = '0;
+    kill_coming = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
+      nominee_q[b] = -1;
       granted[b] = 1'b0;
       landing[b] = 1'b0;
     end
@@ -429,7 +460,8 @@ module tb #(
       end
 
       // Kill or fault of a tag and every younger one, and commits
-      kill_valid = rst_n && $urandom_range(99) < kill_pct;
+      kill_valid = rst_n && kill_coming;
+      kill_arriving = rst_n && $urandom_range(99) < kill_pct;
       kill_tag = head_tag + TAG_W'($urandom_range(tag_span - 1));
       kill_fault = $urandom_range(1) != 0;
       kill_group = GRP_W'($urandom_range(group_span - 1));
@@ -456,7 +488,8 @@ module tb #(
       ld_tag = head_tag + TAG_W'($urandom_range(tag_span - 1));
       ld_group = GRP_W'($urandom_range(group_span - 1));
       ld_last = 1'($urandom);
-      ld_bank = pick_bank();
+      // Returns of one tag and group share a bank, as the bank map gives them
+      ld_bank = BANK_W'((int'(ld_tag) + int'(ld_group)) % BANKS);
       ld_row = pick_row();
       ld_be = pick_be();
       ld_data = {$urandom, $urandom};
@@ -468,25 +501,10 @@ module tb #(
 
       #1;
 
-      // Per bank nominee: oldest tag, then earliest arrival
+      // Nominees picked in the previous cycle, held while a kill comes in
       for (int i = 0; i < TB_DEPTH; i++) eligible[i] = model_eligible(i);
       for (int b = 0; b < BANKS; b++) begin
-        nominee[b] = -1;
-        for (int i = 0; i < TB_DEPTH; i++) begin
-          if (eligible[i] && model_entry[i].bank == b) begin
-            if (nominee[b] < 0 || rank_last(
-                    model_entry[i].tag
-                ) < rank_last(
-                    model_entry[nominee[b]].tag
-                ) || rank_last(
-                    model_entry[i].tag
-                ) == rank_last(
-                    model_entry[nominee[b]].tag
-                ) && model_id[i] < model_id[nominee[b]]) begin
-              nominee[b] = i;
-            end
-          end
-        end
+        nominee[b] = (kill_arriving || kill_valid) ? -1 : nominee_q[b];
       end
 
       // Bank pick: lowest age, then lowest port, the buffer last. A dead
@@ -534,6 +552,11 @@ module tb #(
             hit_room_refuse++;
           end
         end
+      end
+
+      // Nominees of the next cycle
+      for (int b = 0; b < BANKS; b++) begin
+        nominee_next[b] = model_first(eligible, b, exp_take[b] ? nominee[b] : -1);
       end
 
       // Heads: a granted head writes, then a restore goes first; a head
@@ -611,8 +634,9 @@ module tb #(
       // Rules on what actually leaves, apart from the model's choice
       for (int i = 0; i < TB_DEPTH; i++) begin
         if (tb_leave[i] === 1'b1) begin
-          if (!model_valid[i] || !clear_q[i]) begin
-            fail($sformatf("entry %0d left, held %b, flag %b", i, model_valid[i], clear_q[i]));
+          if (!model_valid[i] || !eligible_q[i]) begin
+            fail($sformatf("entry %0d left, held %b, eligible a cycle ago %b", i, model_valid[i],
+                           eligible_q[i]));
           end
           for (int j = 0; j < TB_DEPTH; j++) begin
             if (model_valid[j] && j != i && same_group(i, j) && model_id[j] < model_id[i]) begin
@@ -629,8 +653,8 @@ module tb #(
         logic taken;
         wanted = 1'b0;
         taken  = 1'b0;
+        wanted = nominee[b] >= 0;
         for (int i = 0; i < TB_DEPTH; i++) begin
-          if (eligible[i] && model_entry[i].bank == b) wanted = 1'b1;
           if (tb_leave[i] === 1'b1 && model_entry[i].bank == b) taken = 1'b1;
         end
         for (int p = 0; p < NW; p++) begin
@@ -767,6 +791,9 @@ module tb #(
       // Advance the model at the clock edge
       @(posedge clk);
       head_last = rst_n ? head_tag : '0;
+      kill_coming = rst_n && kill_arriving;
+      eligible_q = rst_n ? eligible : '0;
+      for (int b = 0; b < BANKS; b++) nominee_q[b] = rst_n ? nominee_next[b] : -1;
       if (!rst_n) begin
         check_delivered();
         for (int b = 0; b < BANKS; b++) begin
@@ -821,12 +848,13 @@ module tb #(
             q.data = wr_data[p*64+:64];
             q.save = wr_save[p] && !unsaves(q.tag);
             q.alive = 1'b1;
+            // A killed push takes its slot and leaves unwritten
             if (drops(q.tag, q.group)) begin
+              q.alive = 1'b0;
               hit_kill_push++;
-            end else begin
-              model_queue[wr_bank[p*BANK_W+:BANK_W]].push_back(q);
-              model_queue_id[wr_bank[p*BANK_W+:BANK_W]].push_back(-1);
             end
+            model_queue[wr_bank[p*BANK_W+:BANK_W]].push_back(q);
+            model_queue_id[wr_bank[p*BANK_W+:BANK_W]].push_back(-1);
           end
         end
         for (int i = 0; i < TB_DEPTH; i++) begin

@@ -33,6 +33,7 @@ module dvr_chain #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_ld,
     s_cmt_valid,
     s_cmt_tag,
     s_kill_valid,
@@ -178,6 +179,7 @@ module dvr_chain #(
   input [REG_W-1:0] s_iss_vd_reg;
   input [2:0] s_iss_vd_eew;
   input s_iss_vd_elem0;
+  input s_iss_ld;  // the destination is written through the load port
 
   // COMMIT, KILL AND ROLLBACK
   input s_cmt_valid;
@@ -695,18 +697,29 @@ module dvr_chain #(
 
   // LOAD PORT
   // A tag takes a buffer entry only while more stay free than are kept for
-  // the open slots older than it: two for the oldest of them, so that the
+  // the open loads older than it: three for the oldest of them, so that the
   // oldest open load returns a group per cycle, and one for every other.
+  reg [NSLOT-1:0] load_reg;  // issued with the load flag
   reg [NSLOT-1:0] tb_room;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_reg <= {NSLOT{1'b0}};
+    end else if (iss_fire) begin
+      load_reg[expected_reg] <= s_iss_ld;
+    end
+  end
+
+  wire [NSLOT-1:0] open_load = open & load_reg;
 
   always @* begin : p_tb_room
     integer t;
     integer s;
     reg [3:0] reserved;
     for (t = 0; t < NSLOT; t = t + 1) begin
-      reserved = {3'd0, |(open & older[t*NSLOT+:NSLOT])};
+      reserved = {2'd0, |(open_load & older[t*NSLOT+:NSLOT]), 1'b0};
       for (s = 0; s < NSLOT; s = s + 1) begin
-        reserved = reserved + {3'd0, open[s] & older[t*NSLOT+s]};
+        reserved = reserved + {3'd0, open_load[s] & older[t*NSLOT+s]};
       end
       tb_room[t] = (tb_free > reserved);
     end
@@ -720,7 +733,7 @@ module dvr_chain #(
   always @* begin
     if (!valid_reg[ld_tag]) begin
       ld_code = ERR_NOTAG;
-    end else if (!vd_en_reg[ld_tag]) begin
+    end else if (!vd_en_reg[ld_tag] || !load_reg[ld_tag]) begin
       ld_code = ERR_OPERAND;
     end else if ((ld_group_wide < vd_lo_reg[ld_tag*PTR_W+:PTR_W]) ||
                  (ld_group_wide >= vd_hi_reg[ld_tag*PTR_W+:PTR_W])) begin

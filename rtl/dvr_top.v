@@ -30,6 +30,7 @@ module dvr_top #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_ld,
     s_cmt_valid,
     s_cmt_tag,
     s_kill_valid,
@@ -126,6 +127,7 @@ module dvr_top #(
   input wire [REG_W-1:0] s_iss_vd_reg;
   input wire [CODE_W-1:0] s_iss_vd_eew;
   input wire s_iss_vd_elem0;
+  input wire s_iss_ld;
 
   // COMMIT, KILL AND ROLLBACK
   input wire s_cmt_valid;
@@ -399,6 +401,7 @@ module dvr_top #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_iss_ld(s_iss_ld),
       .s_cmt_valid(s_cmt_valid),
       .s_cmt_tag(s_cmt_tag),
       .s_kill_valid(s_kill_valid),

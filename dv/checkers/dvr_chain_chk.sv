@@ -35,6 +35,7 @@ module dvr_chain_chk #(
     tb_leave,
     tb_word,
     valid_reg,
+    load_reg,
     committed_reg,
     closed_reg,
     expected_reg,
@@ -83,6 +84,7 @@ module dvr_chain_chk #(
   input logic [TB_DEPTH-1:0] tb_leave;
   input logic [TB_DEPTH*WORD_W-1:0] tb_word;
   input logic [NSLOT-1:0] valid_reg;
+  input logic [NSLOT-1:0] load_reg;
   input logic [NSLOT-1:0] committed_reg;
   input logic [NSLOT*NGRP-1:0] closed_reg;
   input logic [TAG_W-1:0] expected_reg;
@@ -136,7 +138,7 @@ module dvr_chain_chk #(
 
   // LOAD TAG READINESS
   // Walking the ranks from head, a tag is ready while the free entries
-  // outnumber those kept for the open slots met before it: two for the
+  // outnumber those kept for the open loads met before it: three for the
   // first and one for each other.
   logic [NSLOT-1:0] ready_rule;
 
@@ -148,9 +150,9 @@ module dvr_chain_chk #(
     for (int r = 0; r < NSLOT; r++) begin
       logic [TAG_W-1:0] t;
       t = head_reg + TAG_W'(r);
-      kept = (open_seen > 0) ? open_seen + 1 : 0;
+      kept = (open_seen > 0) ? open_seen + 2 : 0;
       ready_rule[t] = valid_reg[t] && (int'(tb_free) > kept);
-      if (valid_reg[t] && !(&closed_reg[t*NGRP+:NGRP])) open_seen++;
+      if (valid_reg[t] && load_reg[t] && !(&closed_reg[t*NGRP+:NGRP])) open_seen++;
     end
   end
 

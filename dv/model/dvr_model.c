@@ -43,6 +43,7 @@ typedef struct dvr_record {
   int refused;
   int committed;
   int held;      /* owns the slot of its tag */
+  int load;      /* issued with the load flag */
   int finished;  /* done by a fault or a kill that kept its writes */
   int vl;
   int vstart;
@@ -705,6 +706,7 @@ int dvr_core_issue(dvr_core *model, const dvr_issue_request *request) {
   record->vl = request->vl;
   record->vstart = request->vstart;
   record->refused = code != DVR_ERR_NONE;
+  record->load = request->ld != 0;
   if (!record->refused) {
     for (index = 0; index < 3; index++) {
       if ((request->src_en >> index) & 1) {
@@ -838,7 +840,7 @@ int dvr_core_write(dvr_core *model, int tag, int group,
     return DVR_ERR_NOTAG;
   }
   dest = &record->dest;
-  if (record->refused || !dest->declared) {
+  if (record->refused || !dest->declared || (port < 0 && !record->load)) {
     return DVR_ERR_OPERAND;
   }
   if (group < dest->first || group > dest->last) {

@@ -80,6 +80,7 @@ typedef struct {
   int vd_reg;
   int vd_eew;
   int vd_elem0;
+  int ld;              /* the destination is written through the load port */
 } dvr_issue_request;
 
 typedef struct dvr_core dvr_core;

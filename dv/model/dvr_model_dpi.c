@@ -96,7 +96,7 @@ int dvr_model_issue(int tag, int spec, int vsew, int vlmul, int vill, int vl,
                     int vstart, int vm, int src_en, int src_reg0, int src_reg1,
                     int src_reg2, int src_eew0, int src_eew1, int src_eew2,
                     int src_xlane, int src_elem0, int vd_en, int vd_reg,
-                    int vd_eew, int vd_elem0) {
+                    int vd_eew, int vd_elem0, int ld) {
   dvr_issue_request request;
 
   if (!model) {
@@ -123,6 +123,7 @@ int dvr_model_issue(int tag, int spec, int vsew, int vlmul, int vill, int vl,
   request.vd_reg = vd_reg;
   request.vd_eew = vd_eew;
   request.vd_elem0 = vd_elem0;
+  request.ld = ld;
   return dvr_core_issue(model, &request);
 }
 

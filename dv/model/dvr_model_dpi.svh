@@ -54,7 +54,8 @@ import "DPI-C" function int dvr_model_issue(
   input int vd_en,
   input int vd_reg,
   input int vd_eew,
-  input int vd_elem0
+  input int vd_elem0,
+  input int ld
 );
 import "DPI-C" function int dvr_model_expected_tag();
 

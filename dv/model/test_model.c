@@ -75,6 +75,7 @@ static void add_source(dvr_issue_request *request, int opnd, int reg,
 
 static void add_dest(dvr_issue_request *request, int reg, int eew) {
   request->vd_en = 1;
+  request->ld = 1;
   request->vd_reg = reg;
   request->vd_eew = eew;
 }
@@ -1732,6 +1733,24 @@ static void test_window(void) {
   dvr_core_free(model);
 }
 
+/* Only an instruction issued with the load flag takes load returns */
+static void test_load_flag(void) {
+  dvr_core *model = make(&config_small);
+  dvr_issue_request request;
+  int writer;
+
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 12, 0);
+  request.ld = 0;
+  writer = issue(model, &request);
+  CHECK_CODE(write_fill(model, writer, 0, 0x40, 1, -1), DVR_ERR_OPERAND);
+  CHECK_CODE(write_fill(model, writer, 0, 0x40, 1, 0), 0);
+  CHECK_CODE(write_fill(model, writer, 1, 0x48, 1, 1), 0);
+  CHECK_CODE(dvr_core_commit(model, writer), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "writer without the load flag not retired");
+  dvr_core_free(model);
+}
+
 int main(void) {
   test_config();
   test_body();
@@ -1747,6 +1766,7 @@ int main(void) {
   test_stage();
   test_xlane();
   test_window();
+  test_load_flag();
 
   if (failures > 0) {
     fprintf(stderr, "%d of %d checks failed\n", failures, checks);

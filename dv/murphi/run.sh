@@ -67,8 +67,9 @@ variant() {
   check "$name" "$copy" "$expect"
 }
 
-# Transfer buffer sizes beside the default, and the rule it had before
-four='s/^  NINSTR: 3;/  NINSTR: 4;/;s/^  NPART: 2;/  NPART: 1;/;s/^  NBUF: 4;/  NBUF: 3;/'
+# Transfer buffer sizes beside the default, and the rule it had before. At
+# three entries the oldest load keeps two, so that the buffer can still fill.
+four='s/^  NINSTR: 3;/  NINSTR: 4;/;s/^  NPART: 2;/  NPART: 1;/;s/^  NBUF: 4;/  NBUF: 3;/;s/^  KEEP_OLDEST: 3;/  KEEP_OLDEST: 2;/'
 one_bank='s/^  NBANK: 2;/  NBANK: 1;/;s/^  NCHOICE: 9;/  NCHOICE: 3;/'
 old_rule='s/^  OLD_RULE: false;/  OLD_RULE: true;/'
 

@@ -5,9 +5,12 @@
 -- first cycle. The buffer holds NBUF returns, one or two per (tag, group)
 -- with the closing one last, and the load unit offers any return of a tag
 -- whose m_ld_tag_ready bit is high. Each entry's WAW and WAR flag is
--- registered a cycle before the entry can leave. A bank takes at most one
--- return per cycle, oldest tag first and in arrival order within a (tag,
--- group), and with NBANK 1 either group of that tag. Registers u and v put
+-- registered a cycle before the bank's nominee is picked from it, and the
+-- nominee leaves in the cycle after the pick, so an entry leaves two cycles
+-- after its hazards clear at the earliest. A bank takes at most one return
+-- per cycle, oldest tag first and in arrival order within a (tag, group),
+-- and with NBANK 1 either group of that tag. Only loads keep entries, and
+-- the reader is an open instruction that never uses the load port. Registers u and v put
 -- group 0 in different banks, so they meet in every bank. A bank can be
 -- lost to a write port or a full queue in any cycle. The reader reads its
 -- groups in order, each from the cycle after its closing write is accepted.
@@ -30,7 +33,8 @@ const
   NCHOICE: 9;                           -- 3 to the power NBANK
 
   -- Design rules. Set one to false to see the check that needs it fail.
-  RESERVE_OLDER: true;                  -- one entry kept per older open instruction
+  RESERVE_OLDER: true;                  -- entries kept for older open loads
+  KEEP_OLDEST: 3;                       -- of them for the oldest
   GROUP_ORDER: true;                    -- a (tag, group) leaves in arrival order
   WAW_FLAG: true;                       -- flag waits for older writers
   WAR_FLAG: true;                       -- flag waits for older readers
@@ -60,6 +64,7 @@ type
     last: boolean;
     part: part_t;                       -- ghost, returns of the group before it
     flag: boolean;                      -- hazard flag from the last cycle
+    picked: boolean;                    -- eligible in the last cycle
   end;
 
   dest_t: record
@@ -105,13 +110,20 @@ begin
   return NBUF - count;
 end;
 
+-- Entries kept for the open loads older than i.
+function kept_for(i: instr_t): 0..NINSTR+KEEP_OLDEST;
+begin
+  if open_older(i) = 0 then return 0; endif;
+  return open_older(i) + KEEP_OLDEST - 1;
+end;
+
 function tag_ready(i: instr_t): boolean;
 begin
   if kind[i] != LOAD then return false; endif;
   if OLD_RULE then
     return free() >= 2 | (free() = 1 & is_open(i) & open_older(i) = 0);
   elsif RESERVE_OLDER then
-    return free() > open_older(i);
+    return free() > kept_for(i);
   else
     return free() > 0;
   endif;
@@ -181,13 +193,20 @@ begin
   return k < count & buffer[k].flag & (GROUP_ORDER -> first_of_group(k));
 end;
 
--- Oldest instruction with an eligible entry in bank b, or NINSTR.
+-- The nominee is picked from the eligible entries of the last cycle, and
+-- under the old rule from this cycle's hazards.
+function nominable(k: index_t): boolean;
+begin
+  return k < count & buffer[k].picked;
+end;
+
+-- Oldest instruction with a nominable entry in bank b, or NINSTR.
 function oldest_eligible(b: bank_t): writer_t;
 var oldest: writer_t;
 begin
   oldest := NINSTR;
   for k: index_t do
-    if eligible(k) & entry_bank(k) = b & buffer[k].instr < oldest then
+    if nominable(k) & entry_bank(k) = b & buffer[k].instr < oldest then
       oldest := buffer[k].instr;
     endif;
   end;
@@ -215,7 +234,7 @@ begin
   else
     oldest := oldest_eligible(b);
     for k: index_t do
-      if eligible(k) & entry_bank(k) = b & buffer[k].instr = oldest
+      if nominable(k) & entry_bank(k) = b & buffer[k].instr = oldest
          & (pick = NBUF | late) then
         pick := k;
       endif;
@@ -269,11 +288,13 @@ begin
   return n;
 end;
 
--- Younger loads hold no entry that an open load or an older open one needs.
+-- Younger loads hold no entry that an open load or an older open one needs:
+-- KEEP_OLDEST for the oldest open load and one for every other.
 function room_kept(): boolean;
 begin
   return forall i: instr_t do
-           is_open(i) -> held_after(i) + open_older(i) + 1 <= NBUF
+           is_open(i) -> (held_after(i) = 0
+                          | held_after(i) + open_older(i) + KEEP_OLDEST <= NBUF)
          end;
 end;
 
@@ -325,6 +346,7 @@ procedure cycle(load: boolean; li: instr_t; lg: group_t; ll: boolean;
 var pick: array[bank_t] of count_t;
 var leaves: array[index_t] of boolean;
 var flags: array[index_t] of boolean;
+var picks: array[index_t] of boolean;
 var take: boolean;
 var r: instr_t;
 var kept: array[index_t] of entry_t;
@@ -343,6 +365,7 @@ begin
   for k: index_t do
     leaves[k] := exists b: bank_t do pick[b] = k end;
     flags[k] := k < count & hazard_clear(buffer[k]);
+    picks[k] := eligible(k);
   end;
 
   -- READ
@@ -367,6 +390,7 @@ begin
         if e.last then dest[e.instr][e.group].closed := true; endif;
       else
         e.flag := flags[k];
+        e.picked := picks[k];
         kept[n] := e;
         n := n + 1;
       endif;
@@ -382,6 +406,7 @@ begin
       e.last := ll;
       e.part := dest[li][lg].sent;
       e.flag := false;
+      e.picked := false;
       kept[n] := e;
       n := n + 1;
     endif;

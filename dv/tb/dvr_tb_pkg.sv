@@ -226,6 +226,7 @@ package dvr_tb_pkg;
     int vd_reg;
     int vd_eew;
     int vd_elem0;
+    bit ld_port;  // issued with the load flag though not a load
     bit manual;
     int intent = -1;
     int exp_err;
@@ -1614,7 +1615,8 @@ package dvr_tb_pkg;
           ins.vd_en,
           ins.vd_reg,
           ins.vd_eew,
-          ins.vd_elem0
+          ins.vd_elem0,
+          ins.kind == K_LOAD || ins.ld_port
       );
       ins.tag = exp_tag;
       ins.exp_err = err;

@@ -45,6 +45,7 @@ module tb #(
   logic [REG_W-1:0] s_iss_vd_reg = '0;
   logic [2:0] s_iss_vd_eew = '0;
   logic s_iss_vd_elem0 = 1'b0;
+  logic s_iss_ld = 1'b0;
 
   // COMMIT AND KILL
   logic s_cmt_valid = 1'b0;
@@ -147,6 +148,7 @@ module tb #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_iss_ld(s_iss_ld),
       .s_cmt_valid(s_cmt_valid),
       .s_cmt_tag(s_cmt_tag),
       .s_kill_valid(s_kill_valid),
@@ -303,6 +305,7 @@ module tb #(
         s_iss_vd_reg <= REG_W'(ins.vd_reg);
         s_iss_vd_eew <= 3'(ins.vd_eew);
         s_iss_vd_elem0 <= ins.vd_elem0[0];
+        s_iss_ld <= ins.kind == K_LOAD || ins.ld_port;
       end
 
       // commit and kill
@@ -695,14 +698,14 @@ module tb #(
            ));
   endtask
 
-  // Entries kept for the open instructions older than a load: two for the
-  // oldest open instruction and one for every other.
+  // Entries kept for the open loads older than a load: three for the oldest
+  // open load and one for every other.
   function automatic int kept_entries(int older_open);
-    return (older_open > 0) ? older_open + 1 : 0;
+    return (older_open > 0) ? older_open + 2 : 0;
   endfunction
 
   // Bit x.tag of m_ld_tag_ready against the range of free entries and of
-  // entries kept for older open instructions that the testbench can tell.
+  // entries kept for older open loads that the testbench can tell.
   // Returns 1 where the bit must be high, 2 where it must be low and 0 where
   // either is legal.
   function automatic int tag_ready_bound(int round, instr_c x, string name, int free_min,
@@ -741,11 +744,11 @@ module tb #(
   // come in order that many cycles apart, so those grants bound the free
   // entries tightly. Pace 0 makes them all ready at once.
   //
-  // Where a is the oldest open instruction, it keeps two entries, and its
-  // returns leave the cycle after their handshake because nothing older
-  // touches v8. Its tag must then be taken in every cycle from its first
-  // return until its last, so a offered every cycle drains at one return
-  // per cycle.
+  // r writes no load destination, so it keeps no entry. a is the oldest open
+  // load and keeps three entries, and its returns leave two cycles after
+  // their handshake because nothing older touches v8. Its tag must then be
+  // taken in every cycle from its first return until its last, so a offered
+  // every cycle drains at one return per cycle.
   task automatic drain_round(int round, bit r_dest, bit r_first, int split, int pace);
     instr_c a;
     instr_c b;
@@ -823,12 +826,12 @@ module tb #(
     a_high_drain = 0;
     b_in = 0;
     b_fill = -1;
-    b_limit = 8 - kept_entries(1 + r_dest);
+    b_limit = 8 - kept_entries(1);
     b_low = 0;
     first_offer = -1;
     first_accept = -1;
     last_accept = -1;
-    a_oldest = !(r_first && r_dest);
+    a_oldest = 1;
     a_dropped = 0;
     a_rate_cycles = 0;
     t0 = now;
@@ -851,11 +854,11 @@ module tb #(
       end
 
       // entries taken before this cycle
-      // A return leaves in the cycle after its handshake at the earliest, and
+      // A return leaves two cycles after its handshake at the earliest, and
       // its entry counts as free from the cycle after the leave.
       occ_max = b_in + a_total - a_proven;
       occ_min = b_in;
-      foreach (a_at[i]) if (a_at[i] >= now - 1) occ_min++;
+      foreach (a_at[i]) if (a_at[i] >= now - 2) occ_min++;
       a_open_min = a.finished ? 0 : 1;
       a_open_max = (a.finished && a_proven == a_total) ? 0 : 1;
 
@@ -867,8 +870,8 @@ module tb #(
                 "older",
                 8 - occ_max,
                 8 - occ_min,
-                kept_entries(r_first && r_dest),
-                kept_entries(r_first && r_dest)
+                kept_entries(0),
+                kept_entries(0)
             ) == 1) begin
           a_high++;
           if (first_offer >= 0) a_high_drain++;
@@ -880,8 +883,8 @@ module tb #(
                 "younger",
                 8 - occ_max,
                 8 - occ_min,
-                kept_entries(a_open_min + r_dest),
-                kept_entries(a_open_max + r_dest)
+                kept_entries(a_open_min),
+                kept_entries(a_open_max)
             ) == 2)
           b_low++;
 
@@ -924,8 +927,8 @@ module tb #(
       end
     end
     $display(
-        "PERF buffer_drain %s: round %0d pace %0d, the younger load took %0d entries with %0d older open instructions, the older load's %0d returns were taken from its first offer at cycle %0d to its last accept at cycle %0d, %0d cycles, its tag not taken in %0d of them, %0d offers refused",
-        cfg_name, round, pace, b_fill, 1 + r_dest, a_total, first_offer, last_accept,
+        "PERF buffer_drain %s: round %0d pace %0d, the younger load took %0d entries with %0d older open loads, the older load's %0d returns were taken from its first offer at cycle %0d to its last accept at cycle %0d, %0d cycles, its tag not taken in %0d of them, %0d offers refused",
+        cfg_name, round, pace, b_fill, 1, a_total, first_offer, last_accept,
         last_accept - first_offer + 1, a_low, a_refused);
     $display(
         "CHECK buffer_drain %s: round %0d, m_ld_tag_ready bound high for the older load in %0d cycles, %0d of them after its first return, and low for the younger in %0d",
@@ -1218,6 +1221,7 @@ module tb #(
     instr_c y;
     instr_c m;
     instr_c n;
+    instr_c q;
     int v8;
     int notin;
     int half;
@@ -1292,13 +1296,16 @@ module tb #(
 
     // PROTOCOL ERRORS
     // m reads v8 and writes v4 at LMUL 2 over half the group, so groups
-    // WPR to 2 WPR - 1 lie outside both bodies; n has no destination.
+    // WPR to 2 WPR - 1 lie outside both bodies, and it is issued with the
+    // load flag; n has no destination; q writes v12 group 0 without the
+    // load flag.
     half = vlmax_of(0, 1) / 2;
     m = new_instr(K_READ, 0, 1, half);
     m.src_en[1] = 1;
     m.src_reg[1] = 8;
     m.vd_en = 1;
     m.vd_reg = 4;
+    m.ld_port = 1;
     m.manual = 1;
     m.spec = 1;
     m.intent = 0;
@@ -1306,9 +1313,16 @@ module tb #(
     n.manual = 1;
     n.spec = 1;
     n.intent = 0;
+    q = new_instr(K_READ, 0, 0, 1);
+    q.vd_en = 1;
+    q.vd_reg = 12;
+    q.manual = 1;
+    q.spec = 1;
+    q.intent = 0;
     env.core.hold_commit = 1;
     push(m);
     push(n);
+    push(q);
     wait_issued();
     notin = (n.tag + 3) % 8;
 
@@ -1343,7 +1357,10 @@ module tb #(
     env.ld.add(raw_item(n.tag, 0, 1, 10));
     env.ld.add(raw_item(m.tag, 2 * WPR - 1, 1, 11));
     env.ld.add(raw_item(m.tag, 0, 1, 13));
+    env.ld.add(raw_item(q.tag, 0, 1, 10));
     while (!env.ld.idle()) tick(1);
+    env.wp[0].add(raw_item(q.tag, 0, 1, 0));
+    while (!env.wp[0].idle()) tick(1);
 
     // commits
     env.core.raw_cmt.push_back(n.tag);
@@ -1351,6 +1368,7 @@ module tb #(
     tick(4);
     m.finished = 1;
     n.finished = 1;
+    q.finished = 1;
     env.core.hold_commit = 0;
     wait_idle("protocol errors");
     env.check_perf_sum = 1;

@@ -322,9 +322,13 @@ module dvr_chain_chk #(
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       kill_take |-> (kill_free & valid_reg) == not_older);
 
+  // The buffer flags take the hold a cycle later, and the lanes gate their
+  // nominees with the kill for the cycles in between.
   a_hold_writes :
-  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      write_hold |-> (wr_req == '0) && (tb_clear == '0));
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) write_hold |-> wr_req == '0);
+
+  a_hold_flags :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) write_hold |=> tb_clear == '0);
 
   a_hold_after_kill :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) kill_valid |-> write_hold);

@@ -31,6 +31,7 @@ module dvr_formal_chain #(
     s_iss_vd_reg,
     s_iss_vd_eew,
     s_iss_vd_elem0,
+    s_iss_ld,
     s_cmt_valid,
     s_cmt_tag,
     s_kill_valid,
@@ -97,6 +98,7 @@ module dvr_formal_chain #(
   input logic [REG_W-1:0] s_iss_vd_reg;
   input logic [CODE_W-1:0] s_iss_vd_eew;
   input logic s_iss_vd_elem0;
+  input logic s_iss_ld;
   input logic s_cmt_valid;
   input logic [TAG_W-1:0] s_cmt_tag;
   input logic s_kill_valid;
@@ -191,6 +193,7 @@ module dvr_formal_chain #(
       .s_iss_vd_reg(s_iss_vd_reg),
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
+      .s_iss_ld(s_iss_ld),
       .s_cmt_valid(s_cmt_valid),
       .s_cmt_tag(s_cmt_tag),
       .s_kill_valid(s_kill_valid),

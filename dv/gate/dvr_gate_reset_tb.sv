@@ -41,6 +41,7 @@ module dvr_gate_reset_tb #(
   logic [REG_W-1:0] s_iss_vd_reg = '0;
   logic [2:0] s_iss_vd_eew = '0;
   logic s_iss_vd_elem0 = 1'b0;
+  logic s_iss_ld = 1'b0;
   logic s_cmt_valid = 1'b0;
   logic [TAG_W-1:0] s_cmt_tag = '0;
   logic s_kill_valid = 1'b0;

@@ -40,6 +40,7 @@ module tb #(
   logic [REG_W-1:0] s_iss_vd_reg;
   logic [2:0] s_iss_vd_eew;
   logic s_iss_vd_elem0;
+  logic s_iss_ld;
   logic s_cmt_valid;
   logic [TAG_W-1:0] s_cmt_tag;
   logic s_kill_valid;
@@ -383,7 +384,7 @@ module tb #(
 
   function automatic int m_write_code(int t, int j, bit load);
     if (!m_valid[t]) return ERR_NOTAG;
-    if (!m_has_dest[t]) return ERR_OPERAND;
+    if (!m_has_dest[t] || (load && !g_is_load[t])) return ERR_OPERAND;
     if (j < m_dlo[t] || j >= m_dhi[t]) return ERR_RANGE;
     if (m_closed[t][j] || (load && m_ldlast[t][j])) return ERR_CLOSED;
     return ERR_NONE;
@@ -426,12 +427,12 @@ module tb #(
     return 1;
   endfunction
 
-  // Free entries kept for the open instructions older than the tag: two for
-  // the oldest of them and one for every other
+  // Free entries kept for the open loads older than the tag: three for the
+  // oldest of them and one for every other
   function automatic int m_open_older(int t);
     int n = 0;
-    for (int s = 0; s < NSLOT; s++) if (m_older(s, t) && m_dest_open(s)) n++;
-    return (n > 0) ? n + 1 : 0;
+    for (int s = 0; s < NSLOT; s++) if (m_older(s, t) && m_dest_open(s) && g_is_load[s]) n++;
+    return (n > 0) ? n + 2 : 0;
   endfunction
 
   function automatic logic [NSLOT-1:0] m_ld_ready();
@@ -666,6 +667,8 @@ module tb #(
   int g_left[NSLOT][NGRP];  // writes or returns still to send
   bit g_sent_last[NSLOT][NGRP];  // the closing write is taken
   bit iss_is_load;
+
+  assign s_iss_ld = iss_is_load;
 
   bit rd_hold[NR];
 
@@ -1541,18 +1544,20 @@ module tb #(
     bit at_end;
     logic [NSLOT-1:0] ready;
 
-    // TRANSFER BUFFER FLAGS, ONE CYCLE BEHIND
+    // TRANSFER BUFFER FLAGS, ONE CYCLE BEHIND, WITH THE HOLDS OF THE LAST CYCLE
     for (int e = 0; e < TB_DEPTH; e++) begin
-      if (tb_clear[e] !== (b_clear_next[e] && !m_hold() && !m_drain_hold[b_tag[e]]))
-        fail($sformatf(
-             "tb_clear[%0d] = %b, model %b hold %b", e, tb_clear[e], b_clear_next[e], m_hold()));
+      if (tb_clear[e] !== b_clear_next[e])
+        fail($sformatf("tb_clear[%0d] = %b, model %b", e, tb_clear[e], b_clear_next[e]));
       if (tb_alloc[e])
         b_clear_next[e] = rst_n && ld_push && m_valid[ld_tag] && !m_writer_open(
             ld_tag, m_vd_reg[ld_tag] * WPR + ld_group
         ) && !m_reader_ahead(
             ld_tag, m_vd_reg[ld_tag] * WPR + ld_group
-        );
-      else b_clear_next[e] = rst_n && b_valid[e] && !tb_leave[e] && !b_blocked(e);
+        ) && !m_drain_hold[ld_tag];
+      else
+        b_clear_next[e] = rst_n && b_valid[e] && !tb_leave[e] && !b_blocked(e) &&
+            !m_drain_hold[b_tag[e]];
+      b_clear_next[e] = b_clear_next[e] && !m_hold();
       if (rst_n && b_valid[e] && b_blocked(e)) cov_blocked_entry++;
     end
 
@@ -2544,8 +2549,8 @@ module tb #(
     l = m_expected;
     set_desc(l, 1, 0, 0, VLEN / 8, 0, 0);
     set_dest(12, 0, 0);
+    iss_is_load = 1;
     expect_issue(ERR_NONE, "protocol instruction l", 1);
-    g_is_load[l] = 1;
 
     expect_read(0, (l + 1) % NSLOT, 0, 0, ERR_NOTAG, "read of a free tag");
     expect_read(0, a, 2, 0, ERR_OPERAND, "read of an undeclared operand");
@@ -2564,6 +2569,7 @@ module tb #(
 
     expect_load((l + 1) % NSLOT, 0, 1, ERR_NOTAG, "load of a free tag");
     expect_load(b, 0, 1, ERR_OPERAND, "load without destination");
+    expect_load(a, 0, 1, ERR_OPERAND, "load of a destination issued without the load flag");
     expect_load(l, WPR, 1, ERR_RANGE, "load past the body");
     tb_hold = 1;
     expect_load(l, 0, 1, ERR_NONE, "closing load return");
@@ -2671,14 +2677,14 @@ module tb #(
     l1 = m_expected;
     set_desc(l1, 1, 0, 3, VLEN, 0, 1);
     set_dest(8, 0, 0);
+    iss_is_load = 1;
     expect_issue(ERR_NONE, "blocked load", 1);
-    g_is_load[l1] = 1;
     // l2 loads v16, free of hazards
     l2 = m_expected;
     set_desc(l2, 1, 0, 0, VLEN / 8, 0, 1);
     set_dest(16, 0, 0);
+    iss_is_load = 1;
     expect_issue(ERR_NONE, "clear load", 1);
-    g_is_load[l2] = 1;
 
     expect_load(l1, 0, 0, ERR_NONE, "blocked return");
     expect_load(l2, 0, 1, ERR_NONE, "clear return behind the blocked one");
@@ -2805,8 +2811,8 @@ module tb #(
     f = m_expected;
     set_desc(f, 1, 1, 1, VLEN / 8, 0, 1);
     set_dest(4, 1, 0);
+    iss_is_load = 1;
     expect_issue(ERR_NONE, "faulting load", 1);
-    g_is_load[f] = 1;
     spec_writer(g, 12, 1);
     index = VLEN / 16 + 3;
     do_kill(f, 1, index, ERR_NONE, "fault");

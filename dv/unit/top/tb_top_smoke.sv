@@ -41,6 +41,7 @@ module tb #(
   logic [REG_W-1:0] s_iss_vd_reg;
   logic [2:0] s_iss_vd_eew;
   logic s_iss_vd_elem0;
+  logic s_iss_ld;
   logic s_cmt_valid;
   logic [TAG_W-1:0] s_cmt_tag;
   logic s_kill_valid;
@@ -264,6 +265,7 @@ module tb #(
     s_iss_vd_reg = REG_W'(vd_reg);
     s_iss_vd_eew = EEW_8;
     s_iss_vd_elem0 = 1'b0;
+    s_iss_ld = vd_en;
     @(negedge clk);
     if (first_cycle && !s_iss_ready) fail("issue refused in the first cycle after reset");
     while (!s_iss_ready) @(negedge clk);
@@ -386,6 +388,7 @@ module tb #(
     s_iss_vd_reg = '0;
     s_iss_vd_eew = '0;
     s_iss_vd_elem0 = 1'b0;
+    s_iss_ld = 1'b0;
     s_cmt_tag = '0;
     s_kill_tag = '0;
     s_kill_fault = 1'b0;

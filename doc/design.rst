@@ -200,38 +200,62 @@ lowest free entry and stays there until its bank queue accepts it. Returns
 leave in any order their banks and hazards allow, so a return held by WAW or
 WAR does not hold back the others.
 
-A tag may take an entry while more entries are free than are kept for the
-open instructions older than it: two for the oldest of them and one for every
-other. A return's entry shows free in ``tb_free`` two cycles after its
-handshake at the earliest, so the two kept entries let the oldest open load
-return one group per cycle while younger returns fill the rest of the buffer.
+Entries are kept only for loads. The issuer marks an instruction whose
+destination comes through the load port with ``s_iss_ld``, and the
+scoreboard keeps the flag per slot (``load_reg``). A tag may take an entry
+while more entries are free than are kept for the open loads older than it:
+three for the oldest of them and one for every other. A return's entry shows
+free in ``tb_free`` three cycles after its handshake at the earliest, so the
+three kept entries let the oldest open load return one group per cycle while
+younger returns fill the rest of the buffer. A load return of a tag issued
+without the flag is refused with ERR_OPERAND, since nothing is kept for it.
 ``m_ld_accept`` is a flop, set in the cycle after an entry of a tag that is
 not killed in that cycle leaves.
+
+The keep rule cannot deadlock (design review finding R1). Instructions that
+are not loads never wait on the buffer: their writes go through the port
+stages, and WAW and WAR hold them only behind older instructions. The
+oldest open load L keeps three entries against every younger tag, and its
+returns are held only by older instructions, which are not loads or have
+closed their destinations. Those older instructions progress, so the
+returns of L leave, L closes, and the next open load becomes the oldest.
+Younger loads can fill only the entries that L does not keep, and they wait
+on L at worst.
 
 - ``dvr_chain`` sends one hazard flag per entry (``tb_clear``) from a flop. It
   is computed from the previous cycle's state, which is safe because hazards
   against older instructions only clear. A return being pushed is checked on
-  its way in, from the load port's tag and group. The buffer thus stays off
-  the write-accept path, and a return leaves in the cycle after its push at
-  the earliest.
-- An entry is eligible when its flag is set and no return of the same (tag,
-  group) that arrived earlier is still held. This keeps partial returns of one
-  group in order (design review finding R5).
-- Each bank nominates one eligible entry that maps to it, the oldest tag
-  present first and then the earliest arrival. Picking the oldest tag first is
-  what keeps the entries reserved for older open loads useful (R1).
+  its way in, from the load port's tag and group. The flag is also low while
+  a rollback holds the writes and while the tag is held by the restore drain.
+  The drain hold of a tag is only set when the tag has no entry in the
+  buffer, so reading it a cycle early never lets an entry leave too soon.
+- An entry is eligible when its flag is set, it is not dropped by the kill of
+  that cycle, and no earlier return of its (tag, group) is held without its
+  flag. Returns of one (tag, group) share a bank and always carry the same
+  flag, so the order below keeps them in arrival order (design review
+  finding R5).
+- Each bank picks its nominee for the next cycle from the eligible entries
+  that map to it, the oldest tag present first and then the earliest arrival.
+  When this cycle's nominee leaves, the pick leaves it out. Picking the
+  oldest tag first is what keeps the entries reserved for older open loads
+  useful (R1).
 - The nominee competes for its bank with the write ports and loses every age
-  tie. Up to one return per bank leaves in a cycle.
+  tie. Up to one return per bank leaves in a cycle. No nominee is taken in the
+  two cycles in which a kill reaches the lane's registers, and the flags are
+  low from then until rollback done, so no entry leaves while the writes are
+  held.
 
-Two 8 x 8 bit matrices hold the order. ``tb_before`` records arrival order
-over all entries and ``tb_ahead`` records it only between entries of one tag
-and group. Both are written at the push. The oldest tag of a bank is found
-with a tag-order matrix built from the previous cycle's ``head_tag``, which
-the buffer keeps in a flop. The head never moves past a tag that still has
-an entry in the buffer, so the order of the tags held is the same under
-either head. The current ``head_tag`` only forms the nominee's rank (its tag less the
-head), which is compared with the write-port ranks, so the head crosses the
-block into the bank pick through one 3-bit subtract.
+A return thus leaves two cycles after its push at the earliest. Two 8 x 8 bit
+matrices hold the order. ``tb_before`` records arrival order over all entries
+and ``tb_ahead`` records it only between entries of one tag and group. Both
+are written at the push. Entry i goes before entry j when the rank of its tag
+is lower, or when both have one tag and i arrived first. The ranks are taken
+from the previous cycle's ``head_tag``, which the buffer keeps in a flop. The
+head never moves past a tag that still has an entry in the buffer, so the
+order of the tags held is the same under either head. The nominee of each
+bank is a one-hot flop with its tag beside it, so the current ``head_tag``
+only forms the nominee's rank (its tag less the head), which is compared with
+the write-port ranks.
 
 Each bank queue holds four entries. Its head writes the bank every cycle it is
 not empty, unless it waits for its save or a restore takes the bank.
@@ -327,7 +351,8 @@ drives to every lane:
 
 Each lane registers these, and acts on them in k + 2. It then drops every
 queue and buffer entry of a tag in ``kill_set`` and blocks the bank write of
-such a head, except for the faulting tag of a fault, which is in
+such a head, and a write of such a tag pushed in k + 2 takes its queue slot
+and leaves unwritten, except for the faulting tag of a fault, which is in
 ``kill_set`` but keeps its entries below the fault. The lanes drop its
 entries of groups above ``kill_group``, clear the ``kill_be`` bytes of its
 entries of ``kill_group`` and clear the save flags of all its entries. An
@@ -441,6 +466,72 @@ perf_drain      out   1                       a restore is written
 so a tag is never issued again while a save of its old instance can still
 land.
 
+Paths that do not start at a flop
+---------------------------------
+
+Every signal between the scoreboard, the port stages, the lanes' write
+buffers, arbiters and undo logs and the cross-lane port leaves a flop, with
+the exceptions below. Each row names the flops that launch and capture the
+whole path and the share of the 2,604 ps period that the path may use. The
+flat synthesis of the large build (``make synth SYNTH_KEEP=``) confirms a row
+when the worst path of that launch and capture has no negative slack. Rows
+of the write queues and the transfer buffer:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 26 10 20
+
+   * - signals
+     - launch
+     - capture
+     - share
+     - flat synthesis
+   * - ``wr_accept``, ``tb_leave`` (write buffer to the port stages and the
+       scoreboard)
+     - port stage entries through the stage's offer, the buffer nominees and
+       queue counts
+     - port stage entries, closed bitmaps, written flags, RAW readiness, the
+       load acceptance flop and the buffer flags
+     - 100%
+     - -387.7 ps into the written flags, not met
+   * - ``wr_req`` and the offered write (port stage into the write buffer)
+     - port stage entries through the stage's offer
+     - queue entries, pointers and counts
+     - 100%
+     - -128.9 ps, not met
+   * - ``ld_push``, ``ld_bank``, ``ld_row``, ``ld_be``, ``ld_save``, and
+       ``tb_alloc`` back to the flags (load port into the buffer)
+     - the ``s_ld_*`` inputs, 25% into the cycle
+     - buffer entries, the free count and the buffer flags
+     - 75%
+     - +353.5 ps
+   * - ``save_req`` and its fields (write buffer to the undo log's pick)
+     - queue entries, the lane's kill and commit registers, the save grant
+       flop
+     - the undo log's read stage and the granted-save flop
+     - 100%
+     - met, no failing endpoint
+   * - ``bank_wr_*`` (write buffer to the banks)
+     - queue entries, the lane's kill registers, the save grant flop, the
+       restore drain's pick
+     - bank storage
+     - 100%
+     - +518.6 ps
+   * - ``byp_data``, ``byp_be`` and ``tag_busy``
+     - the read arbiter's granted row, queue and buffer entries
+     - the overlay flop of the read stage, the slot flags
+     - 100%
+     - met, no failing endpoint
+
+The figures come from one flat run of the large build on two threads. No
+failing path of that run starts in a write buffer or in a lane's kill and
+commit registers. The acceptance (``wr_accept``, ``tb_leave``) cannot leave a
+flop without moving the closing of a group, and with it every chained read,
+a cycle later. The pick in the write buffer depends only on flops except for
+the offers, and the failing paths of the first two rows spend most of the
+period in the port stage's offer, so they close once the stage offers from
+its flops.
+
 Performance
 -----------
 
@@ -460,18 +551,22 @@ the same port and does not change the figure.
 The throughput is bound by the load port, which takes one return per cycle
 and 64 per iteration. It carried 16,256 returns in the 20,000 cycles (81%)
 at the second build below, which adds the write port stages, two transfer
-buffer entries kept for the oldest open load and saves in their write's bank
-cycle. The figure is the share of FMA requesting cycles granted, and the
-other columns count the ungranted ones by cause and the load offers refused.
+buffer entries kept for the oldest open instruction and saves in their
+write's bank cycle. The third build keeps entries only for loads, three for
+the oldest, and picks each bank's buffer nominee a cycle ahead. The figure
+is the share of FMA requesting cycles granted, and the other columns count
+the ungranted ones by cause and the load offers refused.
 
 =====================================  =======  ==========  ===============  ========  =======
 build                                  granted  RAW loaded  RAW accumulator  conflict  refused
 =====================================  =======  ==========  ===============  ========  =======
 cross-lane request stage               85.6%    3,296       1,971            3,033     585
 write port stages, saves in the write  84.8%    3,582       2,275            2,865     760
+entries kept only for loads            86.7%    2,925       1,740            3,079     454
 =====================================  =======  ==========  ===============  ========  =======
 
-We traced every ungranted requesting cycle of the second build.
+The third build grants 50,404 of 58,148 requesting cycles. We traced every
+ungranted requesting cycle of the second build.
 
 - RAW on the loaded operand (3,582 cycles). In 3,251 of them the return
   that the FMA waits for is due at the load unit and its tag may enter the
@@ -508,10 +603,18 @@ review finding T3). It raised the figure to 86.0% at seed 1 and from 84.7%
 to 86.3% at seed 2, and cut the refusals by a sixth to a quarter. The
 younger load then holds more entries behind WAW and WAR, and the load that
 the FMA waits for gets one entry in a two-cycle loop. Two variants that
-kept more for older loads did no better (85.6% and 85.2% at seed 1). The
-gain does not reach the target and would cost an interface change, so the
-rule stays as it is. The remaining loss is the stream's order of returns
-through a single load port.
+kept more for older loads did no better (85.6% and 85.2% at seed 1), and
+the rule was not taken.
+
+The load flag at issue (``s_iss_ld``) replaced it. No FMA keeps an entry, so
+the refusals fell from 760 to 454 and RAW on the loaded operand from 3,582
+to 2,925 cycles, and the figure rose to 86.7% even though the oldest load
+now keeps three entries and a return leaves a cycle later. Of the cycles in
+which a return waited at the load unit, its tag was not taken in 366 for the
+oldest open load, 594 for the second and 198 for a younger one, against 876,
+617 and 533 in the second build. The target is still missed, and the
+remaining loss is the stream's order of returns through a single load
+port.
 
 Unit ports
 ----------
@@ -669,7 +772,7 @@ tb_tag                in    8 x 3
 tb_group              in    8 x GRP_W
 tb_last               in    8
 tb_clear              out   8                  entry with WAW and WAR clear and
-                                               tag not held, from flops
+                                               tag not held, from a flop
 tb_leave              in    8                  lane 0's entries leaving
 m_ld_accept           out   1                  top's port, from a flop
 tag_busy              in    8                  lane 0 holds a write of the tag
@@ -707,9 +810,11 @@ a return with no error. The top drives ``s_ld_ready = ld_push | ld_drop``,
 ``m_rb_valid`` from ``rb_done`` and the rollback and drain events from lane
 0's ``rb_busy`` and ``perf_drain``.
 
-``tb_clear[e]`` is set in the cycle after entry e held a return of a tag in
-flight, clear of WAW and WAR, and was not leaving, or was written by a push
-whose tag was in flight and clear of WAW and WAR.
+``tb_clear[e]`` is set in the cycle after entry e held a return clear of WAW
+and WAR whose tag the drain did not hold, and was not leaving, or was written
+by a push whose tag was in flight, clear of WAW and WAR and not held by the
+drain. It is low in the cycle after any cycle in which the rollback holds
+the writes.
 Every entry that leaves with ``tb_last`` set closes its group, and several
 can leave in one cycle. The slot flags, closed bitmaps, operand pointers and
 RAW flops are reset, while register numbers, maps and body bounds are not.
@@ -723,9 +828,9 @@ cross-lane release. ``dvr_chain`` keeps the slot flags, age and head, and
 reads the slot contents under the same register names for its lookups and
 checks.
 
-The speculation logic sits in ``dvr_spec``. ``wr_req`` and ``tb_clear`` are
-forced low while a kill is recorded and while ``rb_busy`` or ``rb_done`` is
-high, so the hold covers the cycle of rollback done. Both hold signals are
+The speculation logic sits in ``dvr_spec``. ``wr_req`` is forced low, and
+``tb_clear`` a cycle later, while a kill is recorded and while ``rb_busy`` or
+``rb_done`` is high, so the hold covers the cycle of rollback done. Both hold signals are
 flops, which keeps the kill off the write-accept path. A kill of T frees T
 and every younger slot in the handshake cycle, and a load return of such a
 tag that is refused in that cycle is not reported. A write or return of such
@@ -926,6 +1031,8 @@ wr_group              in    NW x GRP_W       destination group J of the write
 ld_save               in    1                the pushed return needs a save
 cmt_valid             in    1                commit, from the scoreboard
 cmt_tag               in    3
+kill_arriving         in    1                rollback, one cycle before
+                                             kill_valid
 kill_valid            in    1                rollback, from the scoreboard
 kill_tag              in    3
 kill_fault            in    1
@@ -967,10 +1074,13 @@ Commit clears the save flags of its tag. A kill drops every entry of a tag in
 faulting tag of a fault, entries of groups above ``kill_group`` are dropped,
 entries of ``kill_group`` lose their ``kill_be`` bytes (in the head's write of
 that cycle as well), and every save flag is cleared. The same rules apply to a
-write or return pushed in that cycle. A dropped push takes no queue or buffer
-entry, so ``tb_alloc`` stays low for it. A dropped queue entry keeps its place
+write or return pushed in that cycle. A dropped load push takes no buffer
+entry, so ``tb_alloc`` stays low for it. A dropped write push takes its queue
+slot as an empty entry, because its kill is looked up beside the bank pick
+and reaches only the entry's valid bit. A dropped queue entry keeps its place
 until it reaches the head and leaves in one cycle without a write. These
-inputs come from the lane's own registers.
+inputs come from the lane's own registers, and ``kill_arriving`` is the
+scoreboard's ``kill_valid`` before the lane registers it.
 
 ``save_req`` is not raised for an entry dropped in that cycle or whose flag
 that cycle's commit or fault clears. ``tag_busy`` also covers a granted save
@@ -978,7 +1088,9 @@ until the cycle it lands, two cycles after the grant, under the tag of the
 head that was written with it.
 
 ``tag_busy``, ``tb_valid``, ``tb_tag``, ``tb_group``, ``tb_last`` and
-``restore_ready`` depend only on flops. ``tb_alloc`` depends on ``ld_push``,
+``restore_ready`` depend only on flops. Each bank's buffer nominee is a flop
+picked in the previous cycle, and only the write ports, ``kill_arriving``
+and ``kill_valid`` gate it in its own cycle. ``tb_alloc`` depends on ``ld_push``,
 the kill inputs and flops, and ``save_req`` on the kill, commit and restore
 inputs and flops. ``tb_leave`` depends on the write-port requests of the same cycle. An
 accepted write enters its bank queue at the end of the cycle and a pushed

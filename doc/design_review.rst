@@ -215,10 +215,13 @@ part in it.
        each, so a load behind seven open compute instructions gets one
        return in three cycles.
      - low
-     - Not taken. The issue descriptor carries no flag for a load
-       destination. In the chained stream the load port refuses a return
-       in 533 of 20,000 cycles, so the loss is small.
-     - ``tb/chain_stream/large/1`` measures the stream
+     - First not taken, since the issue descriptor carried no flag for a
+       load destination. Taken later with the load flag ``s_iss_ld`` at
+       issue: only open loads keep entries, three for the oldest.
+     - ``tb/chain_stream/large/1`` measures the stream,
+       ``tb/buffer_drain/*`` the rule, ``tb/errors/*`` the refusal of a
+       return without the flag, the transfer-buffer Murphi model
+       (``make model``)
    * - T4
      - In the first cycle after reset every tag would show ready, and a
        return of a tag not in flight could be stored and leave later as a
@@ -499,3 +502,9 @@ gained 1.2 points at seed 1 and 1.6 at seed 2, and the change was not taken.
      - The design notes give the corrected breakdown and the measured
        figures.
      - not a test
+
+The rule that replaced it keeps entries for the loads the issuer marks with
+``s_iss_ld``. The flag is defined once in the specification, written at every
+issue and reset, which answers K2 and K3. In the case of K1 the load that has
+returned a group is the oldest open load and keeps three entries against the
+younger one, so it returns at full rate.

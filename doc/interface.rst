@@ -113,8 +113,9 @@ code  name          cause
                     one sub-log than the sub-log holds
 9     ERR_NOTAG     a request for a tag that is not in flight
 10    ERR_OPERAND   a request for an operand or destination that was not
-                    declared, or a port that does not match its cross-lane
-                    flag
+                    declared, a port that does not match its cross-lane
+                    flag, or a load return of an instruction issued without
+                    the load flag
 11    ERR_RANGE     a group or element outside the body range, or a read
                     of an operand already read to its end
 12    ERR_ORDER     a read that is not the operand's next group, or a
@@ -162,6 +163,8 @@ s_iss_vd_en            in        1          destination declared
 s_iss_vd_reg           in        REG_W      destination base register
 s_iss_vd_eew           in        3          destination EEW code
 s_iss_vd_elem0         in        1          destination is element 0 only
+s_iss_ld               in        1          destination written through the
+                                            load port
 =====================  ========  =========  ================================
 
 ``s_iss_ready`` is high when the slot of the expected tag is free, no
@@ -286,15 +289,25 @@ result it holds, or replace a refused offer with one of the instruction that
 ``m_wr_oldest_tag`` names, because a younger write can wait in the pool on an
 older write to the same register.
 
-``m_ld_tag_ready`` depends on no input of the same cycle. Bit t is high when
-tag t is in flight and the transfer buffer has more free entries than there
-are open instructions older than t. An open instruction is one in flight with
-a destination group not yet closed. The oldest open instruction keeps two
-entries and every other older open instruction one, so bit t is high when the
-free entries outnumber those kept for the open instructions older than t. A
-return's entry shows free in ``m_ld_tag_ready`` two cycles after its
-handshake at the earliest, so the oldest open load can return one group per
-cycle while younger returns fill the rest of the buffer.
+``m_ld_tag_ready`` depends on no input of the same cycle. Entries of the
+transfer buffer are kept only for open loads. An open load is an
+instruction in flight, issued with ``s_iss_ld`` high, with a destination
+group not yet closed. The oldest open load keeps three entries and every
+other open load one, and bit t is high when tag t is in flight and the free
+entries outnumber those kept for the open loads older than t. An instruction
+issued without ``s_iss_ld`` keeps nothing and its load returns are refused
+with ERR_OPERAND. A return's entry shows free in ``m_ld_tag_ready`` three
+cycles after its handshake at the earliest, so the oldest open load can
+return one group per cycle while younger returns fill the rest of the
+buffer.
+
+The rule cannot deadlock. An instruction that is not a load never waits on
+the transfer buffer, and WAW and WAR hold it only behind older instructions.
+The oldest open load always finds its three entries free of younger
+returns, and its returns wait only on older instructions, which are not
+loads or have closed their destinations, so they leave and the load closes.
+The next open load is then the oldest. A younger load can fill only the
+entries that no older open load keeps.
 ``s_ld_ready`` is ``m_ld_tag_ready[s_ld_tag]``, or 1 for a return that is
 refused with an error.
 
@@ -468,8 +481,11 @@ The load port fills a transfer buffer of eight groups, so load returns never
 take a write port. Returns leave the buffer in any order as their banks and
 hazards allow, so a return held by WAW or WAR never holds back another. At
 most one return leaves per bank and cycle, oldest tag first, and returns of
-one (tag, group) leave in arrival order. A return can leave in the cycle
-after its handshake at the earliest, because its hazard flag is registered.
+one (tag, group) leave in arrival order. A return can leave two cycles after
+its handshake at the earliest, and two cycles after its hazards clear,
+because its hazard flag is registered and each bank's pick among the flagged
+returns is registered as well. ``m_ld_accept`` therefore pulses three cycles
+after the handshake at the earliest.
 Which tags the buffer takes is given under the load port above.
 
 Commit and retire
@@ -547,7 +563,9 @@ until the restore drain ends.
   elements below i is closed.
 - From the cycle after the kill handshake up to and including the cycle of
   rollback done, no write and no load return is accepted, and returns
-  already in the transfer buffer and writes in the port stages wait.
+  already in the transfer buffer and writes in the port stages wait. A
+  return held in the transfer buffer leaves three cycles after rollback
+  done at the earliest.
 - Rollback done comes within (live undo entries of the lane / BANKS) + 6
   cycles of the kill handshake.
 
@@ -618,6 +636,7 @@ tag not in flight                              ERR_NOTAG    read, write,
 operand not declared, or declared cross-lane   ERR_OPERAND  read
 operand not declared, or not cross-lane        ERR_OPERAND  cross-lane
 no destination declared                        ERR_OPERAND  write, load
+issued without the load flag                   ERR_OPERAND  load
 group outside the body, or operand at its end  ERR_RANGE    read
 group outside the destination body             ERR_RANGE    write, load
 element index past the register group          ERR_RANGE    cross-lane

@@ -275,10 +275,11 @@ speculative, so no save takes a bank. Each port must take a write and pulse
 A refused read of ERR_NOTAG or ERR_OPERAND must be granted in its first
 cycle. One of ERR_RANGE or ERR_ORDER waits as a read of its operand's next
 group would, so the read agents time it on that group's RAW readiness and
-fail a grant while that group is still held. In the ``buffer_drain`` rounds
-where the older load is the oldest open instruction, its tag must be high in
-every cycle from its first return to its last, and where all its returns are
-offered at once they must be taken in consecutive cycles.
+fail a grant while that group is still held. In every ``buffer_drain`` round
+the older load is the oldest open load, since the reader keeps no entry, so
+its tag must be high in every cycle from its first return to its last, and
+where all its returns are offered at once they must be taken in consecutive
+cycles.
 
 Cross-lane tests
 ~~~~~~~~~~~~~~~~
@@ -911,14 +912,24 @@ pipeline_two (two tags, two entries)     460,544      45 s
 - The transfer-buffer model (two or three loads and a reader, three or four
   entries, one or two banks) finds no deadlock, keeps arrival order within a
   (tag, group) and WAW order, and loses or repeats no return under the rule
-  that keeps one entry per older open instruction. With no reservation at
-  all it deadlocks. The earlier rule, one entry kept for the oldest open tag
-  only, is deadlock-free but lets a younger load starve a middle one until
-  the oldest has closed every group.
+  that keeps entries only for open loads, three for the oldest (two in the
+  three-entry variant, so that the buffer can still fill) and one for every
+  other, with each bank's nominee picked from the previous cycle's flags.
+  The reader is an open instruction that keeps nothing. With no reservation
+  at all it deadlocks. The earlier rule, one entry kept for the oldest open
+  tag only, is deadlock-free but lets a younger load starve a middle one
+  until the oldest has closed every group.
+- The transfer-buffer runs were made with the commands of ``run.sh`` on two
+  threads: the default model in 65 s (12,221 states), one bank in 18 s
+  (12,221 states), the four-instruction variant in 40 s (9,843 states) and
+  the earlier rule in 165 s and 53 s, all without error, and each of
+  ``RESERVE_OLDER``, ``GROUP_ORDER``, ``WAW_FLAG`` and ``WAR_FLAG`` turned off
+  gave its counterexample. The message and pipeline models were not rerun
+  with this change.
 - Decisions the models had to make, now in the design: an instruction is open
-  until its closing return leaves the buffer, every open instruction counts
-  for ``m_ld_tag_ready`` because the block cannot tell which will use the
-  load port, and free entries are counted at the start of the cycle.
+  until its closing return leaves the buffer, only instructions issued with
+  the load flag count for ``m_ld_tag_ready``, and free entries are counted at
+  the start of the cycle.
 - The transfer-buffer model leaves out kills, the write ports (a bank taken
   by a write port appears only as a lost cycle) and the write queues.
 

@@ -59,9 +59,11 @@ Release 1.0 contains every feature below, built and tested:
   tag and group. Write errors are reported from the stage.
 - Per-bank write queues, byte enables under mask, tail and vstart (agnostic
   treated as undisturbed), and a load transfer buffer of eight groups whose
-  returns leave as their hazards clear, one per bank per cycle. The oldest
-  open instruction keeps two entries, so the oldest load returns one group
-  per cycle however full the buffer is.
+  returns leave as their hazards clear, one per bank per cycle, each bank's
+  pick made a cycle ahead into flops. Entries are kept only for the loads
+  that the issuer marks with `s_iss_ld`: three for the oldest open load, so
+  it returns one group per cycle however full the buffer is, and one for
+  every other.
 - RAW readiness of every read operand computed a cycle ahead into flops.
 - In-order commit, retire when committed and complete, and every protocol
   error reported with its code.
@@ -135,7 +137,7 @@ each run in `dv/tb/tests.txt`), on the run named in the last column.
 | figure | target | large | small | run |
 | --- | --- | --- | --- | --- |
 | bank-conflict stalls of read requests, random mix | at most 15% | 8.5% | 10.5% | `tb/random/<build>/1` |
-| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32, 20,000 cycles after warm-up | at least 90% (large) | 84.8% (missed) | 59.9% | `tb/chain_stream/<build>/1` |
+| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32, 20,000 cycles after warm-up | at least 90% (large) | 86.7% (missed) | 59.5% | `tb/chain_stream/<build>/1` |
 | eligible read granted within 2 x NR cycles | always | asserted | asserted | every top-level run (bound checkers); `tb/xlane_bound/elen32/1` against a full-rate gather |
 | dependent read granted within one cycle of its producer's write being accepted, unless an older request holds the bank | always | asserted | asserted | every top-level run (`dvr_chaining_chk`) |
 | dependent reads granted in their first eligible cycle, random mix | | 78% | 77% | `tb/random/<build>/1` |
@@ -157,12 +159,14 @@ the large build give no conflict, and a stride of 8 gives 15.8%
 
 ### The chained stream
 
-At the large build the FMA read ports are granted in 48,818 of the 57,540
-cycles they request (84.8%, `tb/chain_stream/large/1`, which prints the
-breakdown). The ports for the loaded operand and the accumulator always have
-a read queued, so the figure follows the stream's throughput, and that is
-bound by the load port, which carried 16,256 returns in 20,000 cycles at one
-return per cycle. We traced every ungranted cycle:
+At the large build the FMA read ports are granted in 50,404 of the 58,148
+cycles they request (86.7%, `tb/chain_stream/large/1`, which prints the
+breakdown): 2,925 cycles wait on RAW on the loaded operand, 1,740 on the
+accumulator and 3,079 lose their bank. The ports for the loaded operand and
+the accumulator always have a read queued, so the figure follows the
+stream's throughput, and that is bound by the load port at one return per
+cycle. We traced every ungranted cycle of the build before the load flag
+(84.8%, 16,256 returns in 20,000 cycles):
 
 - RAW on the loaded operand (3,582 cycles). In 3,251 of them the return the
   FMA needs is already due at the load unit and its tag may enter the
@@ -179,12 +183,13 @@ return per cycle. We traced every ungranted cycle:
   1,529 between FMA ports at the age order and the bank map. None is lost
   to a save.
 
-The load port refused 760 offers, each of a tag whose free entries were kept
-for older open instructions that never use the load port. A change that
-keeps entries only for instructions that have returned a group gained 1.2
-and 1.6 points at two seeds and was reviewed and not taken
-(`doc/design_review.rst`, keep-rule trial). Before this release the figure
-was 85.6%. The port stages move a write's acceptance one cycle past its
+That build's load port refused 760 offers, each of a tag whose free entries
+were kept for older open instructions that never use the load port. A
+change that kept entries only for instructions that had returned a group
+gained 1.2 and 1.6 points at two seeds and was reviewed and not taken
+(`doc/design_review.rst`, keep-rule trial). The load flag at issue now keeps
+entries for loads only, and the refusals fell to 454. Before this release
+the figure was 85.6%. The port stages move a write's acceptance one cycle past its
 handshake, which the accumulator's RAW now waits for.
 
 ### Synthesis and timing
@@ -326,7 +331,7 @@ Each line is a missed target, a check that is not met, or a test listed in
 `dv/known_issues.txt`. None is a known data corruption or hang.
 
 - The chained-stream target is missed: the FMA read ports are granted in
-  84.8% of the cycles they request at the large build, against at least 90%
+  86.7% of the cycles they request at the large build, against at least 90%
   (`tb/chain_stream/large/1`, listed), for the causes given above.
 - The large build misses 384 MHz at the slow corner by 379 ps (worst slack
   -378.5 ps, 13,746 failing endpoints, `make synth SYNTH_KEEP=`) after two

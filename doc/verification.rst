@@ -60,8 +60,9 @@ Unit tests
      - all five
    * - dvr_wrbuf
      - bank picks, queue order, bypass overlay, transfer buffer arrival order
-       within a (tag, group), oldest-tag nominee per bank, a blocked return
-       never holding a clear one, several leaves in one cycle, tag_busy,
+       within a (tag, group), oldest-tag nominee per bank picked a cycle
+       ahead and held while a kill comes in, a blocked return never holding
+       a clear one, several leaves in one cycle, killed pushes, tag_busy,
        reset
      - all five
    * - dvr_chain
@@ -120,7 +121,9 @@ r6_element0           design review R6 and S5: element-0 operands, vl = 0
 stride_conflict       register strides 1, 2, 4 and 8 read on every port
 waw_shared_port       design review S2: a younger write waits on WAW behind
                       an older write through the same port
-errors                every issue error and protocol error built so far
+errors                every issue error and protocol error built so far,
+                      a load return of a destination issued without the
+                      load flag among them
 reset_traffic         reset with reads, writes and load returns in flight,
                       then an issue, a read, a write and a load return in
                       the first cycle after reset
@@ -398,10 +401,12 @@ dvr_chain_chk      tags in order, head and window, retire only when
 dvr_rdarb_chk      one grant per bank, priority order, 2 x NR bound,
                    response latency
 dvr_wrbuf_chk      queue bounds, one accept per bank, arrival order within a
-                   (tag, group), the oldest-tag nominee of each bank, a flag
-                   only on an entry held or pushed the cycle before, a clear
-                   return never held while its bank queue has room, the
-                   oldest tag's bounded wait, tag_busy
+                   (tag, group), the oldest-tag nominee of each bank among
+                   the entries eligible the cycle before, a flag only on an
+                   entry held or pushed the cycle before, no leave while a
+                   kill comes in, a return eligible the cycle before never
+                   held while its bank queue has room, the oldest tag's
+                   bounded wait, tag_busy
 dvr_chaining_chk   RAW eligibility recomputed from the slot state, so a read
                    is eligible in the cycle after its producer's closing
                    write is accepted, and an eligible read that is not

@@ -31,6 +31,7 @@ module dvr_top #(
     s_iss_vd_eew,
     s_iss_vd_elem0,
     s_iss_nf,
+    s_iss_ld,
     s_cmt_valid,
     s_cmt_tag,
     s_kill_valid,
@@ -128,6 +129,7 @@ module dvr_top #(
   input wire [CODE_W-1:0] s_iss_vd_eew;
   input wire s_iss_vd_elem0;
   input wire [NF_W-1:0] s_iss_nf;
+  input wire s_iss_ld;
 
   // COMMIT, KILL AND ROLLBACK
   input wire s_cmt_valid;
@@ -403,6 +405,7 @@ module dvr_top #(
       .s_iss_vd_eew(s_iss_vd_eew),
       .s_iss_vd_elem0(s_iss_vd_elem0),
       .s_iss_nf(s_iss_nf),
+      .s_iss_ld(s_iss_ld),
       .s_cmt_valid(s_cmt_valid),
       .s_cmt_tag(s_cmt_tag),
       .s_kill_valid(s_kill_valid),

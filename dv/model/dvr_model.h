@@ -81,6 +81,7 @@ typedef struct {
   int vd_eew;
   int vd_elem0;
   int nf;              /* fields less one, for the destination and vs3 */
+  int ld;              /* the destination is written through the load port */
 } dvr_issue_request;
 
 typedef struct dvr_core dvr_core;

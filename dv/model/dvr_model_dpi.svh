@@ -56,7 +56,8 @@ import "DPI-C" function int dvr_model_issue(
   input int vd_reg,
   input int vd_eew,
   input int vd_elem0,
-  input int nf
+  input int nf,
+  input int ld
 );
 import "DPI-C" function int dvr_model_expected_tag();
 

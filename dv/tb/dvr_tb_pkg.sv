@@ -244,6 +244,7 @@ package dvr_tb_pkg;
     int vd_eew;
     int vd_elem0;
     int nf = 1;  // fields of the destination and vs3
+    bit ld_port;  // issued with the load flag though not a load
     bit manual;
     int intent = -1;
     int exp_err;
@@ -1720,7 +1721,8 @@ package dvr_tb_pkg;
           ins.vd_reg,
           ins.vd_eew,
           ins.vd_elem0,
-          ins.nf - 1
+          ins.nf - 1,
+          ins.kind == K_LOAD || ins.ld_port
       );
       ins.tag = exp_tag;
       ins.exp_err = err;

@@ -444,6 +444,16 @@ vstart, and fault-only-first segment loads that run into an unmapped page.
 A segment store is checked by the memory it leaves, which the replay builds
 from vs3 as the model returns it in segment order.
 
+With the segment RTL merged, every segment run of ``dv/tb/tests.txt`` passes
+in ``make test`` at seed 1, and so do the random, random_spec and
+reset_traffic runs with segments in the mix. ``random_seg`` issued 304, 107,
+326 and 191 segment loads and stores without error at the small, large,
+lane1 and ELEN 32 builds. ``make isa`` passes its 30 segment runs (15 cases
+at VLEN 256 and 128) and catches a changed byte of a store's memory. With the
+watched operand of the ordering properties forced to vs3 in a scratch copy,
+the segment tests passed, and a field pointer that never advanced fired
+``a_read_order``.
+
 Checkers
 --------
 

@@ -452,7 +452,9 @@ lane1 and ELEN 32 builds. ``make isa`` passes its 30 segment runs (15 cases
 at VLEN 256 and 128) and catches a changed byte of a store's memory. With the
 watched operand of the ordering properties forced to vs3 in a scratch copy,
 the segment tests passed, and a field pointer that never advanced fired
-``a_read_order``.
+``a_read_order``. In Verilator, ``python3 dv/coverage/run.py`` over the eight
+segment runs of the small build hit all 25 segment bins, on the RTL before
+the issue ready's last change. The whole ``make coverage`` was not rerun.
 
 Checkers
 --------

@@ -21,10 +21,6 @@
     return emul_regs(lmul_log2 + eew - sew);
   endfunction
 
-  function automatic int seg_base(int nf, int regs);
-    return rnd_range(0, (32 - nf * regs) / regs) * regs;
-  endfunction
-
   // A segment load, a segment store of the same registers and an ordinary
   // reader of every field, at the vtype given. The store and the readers
   // chain on the load field by field.
@@ -37,7 +33,7 @@
     int vl;
     int vstart;
     regs = seg_regs(sew, eew, lmul_log2);
-    base = seg_base(nf, regs);
+    base = seg_reg(lmul_log2 + eew - sew, nf);
     vl = vlmax_of(sew, lmul_log2);
     vstart = 0;
     if (body == 1) begin
@@ -122,6 +118,7 @@
     init_regs();
     env.set_idle(5, 5, 5);
     for (int round = 0; round < 12; round++) begin
+      // EMUL 1/8 needs ELEN 64, since LMUL is at least SEW / ELEN
       seg_vtype(-1 - round % 3, sew, eew, lmul_log2);
       if (sew < 0) continue;
       seg_round(rnd_range(2, 8), sew, eew, lmul_log2, (round / 3) % 2);
@@ -223,8 +220,7 @@
       wait_issued();
       phase = "write below the store's next group";
       for (int left = seg_wait_limit; !low.closed.exists(0); left--) begin
-        if (left == 0) fail("seg_war: a write below the segment store's next group never went");
-        if (left == 0) break;
+        if (left == 0) undo_stop("seg_war: a write below the segment store's next group never went");
         tick(1);
       end
       tick(40);

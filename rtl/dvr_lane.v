@@ -36,6 +36,7 @@ module dvr_lane #(
     wr_be,
     wr_data,
     wr_accept,
+    wq_count,
     ld_push,
     ld_tag,
     ld_group,
@@ -83,6 +84,7 @@ module dvr_lane #(
 
   localparam integer LANE_BITS = 8 * LANE_BYTES;
   localparam integer FREE_W = $clog2(TB_DEPTH + 1);
+  localparam integer QCNT_W = $clog2(WQ_DEPTH + 1);
 
   input wire clk;
   input wire rst_n;
@@ -117,6 +119,7 @@ module dvr_lane #(
   input wire [NW*LANE_BYTES-1:0] wr_be;
   input wire [NW*LANE_BITS-1:0] wr_data;
   output wire [NW-1:0] wr_accept;
+  output wire [BANKS*QCNT_W-1:0] wq_count;
 
   // LOAD PORT AND TRANSFER BUFFER
   input wire ld_push;
@@ -293,6 +296,7 @@ module dvr_lane #(
       .wr_be(wr_be),
       .wr_data(wr_data),
       .wr_accept(wr_accept),
+      .wq_count(wq_count),
       .ld_push(ld_push),
       .ld_tag(ld_tag),
       .ld_group(ld_group),

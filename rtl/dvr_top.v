@@ -98,6 +98,7 @@ module dvr_top #(
 
   localparam integer LANE_BITS = 8 * LANE_BYTES;
   localparam integer FREE_W = $clog2(TB_DEPTH + 1);
+  localparam integer QCNT_W = $clog2(WQ_DEPTH + 1);
   localparam integer ISS_SRCS = 3;  // vs1, vs2 and vs3 fields of the issue port
   localparam integer CODE_W = 3;  // vsew, vlmul and EEW codes
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
@@ -307,6 +308,7 @@ module dvr_top #(
   wire [NR-1:0] resp_err;
   wire [NR*ERR_W-1:0] resp_err_code;
   wire [NW-1:0] wr_accept;
+  wire [BANKS*QCNT_W-1:0] wq_count;
   wire [FREE_W-1:0] tb_free;
   wire [TB_DEPTH-1:0] tb_valid;
   wire [TB_DEPTH-1:0] tb_alloc;
@@ -331,6 +333,7 @@ module dvr_top #(
   wire [LANES*NR-1:0] lane_resp_err;
   wire [LANES*NR*ERR_W-1:0] lane_resp_err_code;
   wire [LANES*NW-1:0] lane_wr_accept;
+  wire [LANES*BANKS*QCNT_W-1:0] lane_wq_count;
   wire [LANES*FREE_W-1:0] lane_tb_free;
   wire [LANES*TB_DEPTH-1:0] lane_tb_valid;
   wire [LANES*TB_DEPTH-1:0] lane_tb_alloc;
@@ -352,6 +355,7 @@ module dvr_top #(
   assign resp_err = lane_resp_err[NR-1:0];
   assign resp_err_code = lane_resp_err_code[NR*ERR_W-1:0];
   assign wr_accept = lane_wr_accept[NW-1:0];
+  assign wq_count = lane_wq_count[BANKS*QCNT_W-1:0];
   assign tb_free = lane_tb_free[FREE_W-1:0];
   assign tb_valid = lane_tb_valid[TB_DEPTH-1:0];
   assign tb_alloc = lane_tb_alloc[TB_DEPTH-1:0];
@@ -457,6 +461,7 @@ module dvr_top #(
       .wr_be(wr_be),
       .wr_data(wr_data),
       .wr_accept(wr_accept),
+      .wq_count(wq_count),
       .m_wr_oldest_valid(m_wr_oldest_valid),
       .m_wr_oldest_tag(m_wr_oldest_tag),
       .m_wr_accept(m_wr_accept),
@@ -568,6 +573,7 @@ module dvr_top #(
           .wr_be(lane_wr_be),
           .wr_data(lane_wr_data),
           .wr_accept(lane_wr_accept[l*NW+:NW]),
+          .wq_count(lane_wq_count[l*BANKS*QCNT_W+:BANKS*QCNT_W]),
           .ld_push(ld_push),
           .ld_tag(s_ld_tag),
           .ld_group(s_ld_group),

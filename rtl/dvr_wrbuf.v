@@ -22,6 +22,7 @@ module dvr_wrbuf #(
     wr_be,
     wr_data,
     wr_accept,
+    wq_count,
     ld_push,
     ld_tag,
     ld_group,
@@ -96,6 +97,7 @@ module dvr_wrbuf #(
   input wire [NW*LANE_BYTES-1:0] wr_be;
   input wire [NW*WORD_BITS-1:0] wr_data;
   output reg [NW-1:0] wr_accept;
+  output wire [BANKS*WQ_CNT_W-1:0] wq_count;  // queue fill, from flops
 
   // LOAD RETURNS
   input wire ld_push;
@@ -193,6 +195,7 @@ module dvr_wrbuf #(
   reg [TB_DEPTH*LANE_BYTES-1:0] tb_be_reg;
   reg [TB_DEPTH*WORD_BITS-1:0] tb_data_reg;
 
+  assign wq_count = wq_count_reg;
   assign tb_valid = tb_valid_reg;
   assign tb_tag   = tb_tag_reg;
   assign tb_group = tb_group_reg;

@@ -91,6 +91,7 @@ module dvr_chain #(
     wr_be,
     wr_data,
     wr_accept,
+    wq_count,
     m_wr_oldest_valid,
     m_wr_oldest_tag,
     m_wr_accept,
@@ -153,6 +154,7 @@ module dvr_chain #(
   localparam [GRP_W-1:0] GRP_TWO = 2;
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
+  localparam integer QCNT_W = $clog2(WQ_DEPTH + 1);
 
   // CLOCK AND RESET
   input clk;
@@ -246,6 +248,7 @@ module dvr_chain #(
   output [NW*DBYTES-1:0] wr_be;
   output [NW*DLEN-1:0] wr_data;
   input [NW-1:0] wr_accept;
+  input [BANKS*QCNT_W-1:0] wq_count;  // lane 0's queue fill, from flops
 
   // WRITE STATUS
   output m_wr_oldest_valid;
@@ -671,6 +674,7 @@ module dvr_chain #(
           .kill_free(kill_free),
           .write_hold(write_hold),
           .drain_hold(drain_hold),
+          .wq_count(wq_count),
           .wr_req(wr_req[gp]),
           .wr_tag(wr_tag[gp*TAG_W+:TAG_W]),
           .wr_group(wr_group[gp*GRP_W+:GRP_W]),

@@ -1,4 +1,4 @@
-// Write port stage: three checked entries between a write port and the bank write queues.
+// Write port stage: four checked entries between a write port and the bank write queues.
 
 // The shared header and parameter list carry constants this unit does not use.
 /* verilator lint_off UNUSEDPARAM */
@@ -41,6 +41,7 @@ module dvr_wrport #(
     kill_free,
     write_hold,
     drain_hold,
+    wq_count,
     wr_req,
     wr_tag,
     wr_group,
@@ -66,8 +67,11 @@ module dvr_wrport #(
   localparam integer PTR_W = GRP_W + 1;
   localparam integer NOPS = NSLOT * NOPND;
   localparam integer BYTE_W = VL_W + 3;
-  localparam integer NENT = 3;  // two pool entries and the kept one
-  localparam integer KEPT = 2;
+  localparam integer NENT = 4;  // three pool entries and the kept one
+  localparam integer KEPT = 3;
+  localparam integer QCNT_W = $clog2(WQ_DEPTH + 1);
+  localparam integer SPARE = WQ_DEPTH - 1;
+  localparam [QCNT_W-1:0] QUEUE_SPARE = SPARE[QCNT_W-1:0];
 
   input clk;
   input rst_n;
@@ -104,6 +108,9 @@ module dvr_wrport #(
   input [NSLOT-1:0] kill_free;  // slots freed by a kill in this cycle
   input write_hold;
   input [NSLOT-1:0] drain_hold;
+
+  // BANK QUEUES
+  input [BANKS*QCNT_W-1:0] wq_count;  // lane 0's queue fill, from flops
 
   // WRITE TO THE BANK QUEUES
   output wr_req;
@@ -144,6 +151,18 @@ module dvr_wrport #(
   reg [NENT*DBYTES-1:0] ent_be_reg;
   reg [NENT*DLEN-1:0] ent_data_reg;
 
+  // OFFER, PICKED IN THE CYCLE BEFORE
+  reg [NENT-1:0] offer_entry_reg;
+  reg offer_valid_reg;
+  reg [TAG_W-1:0] offer_tag_reg;
+  reg [GRP_W-1:0] offer_group_reg;
+  reg offer_last_reg;
+  reg [WORD_W-1:0] offer_word_reg;
+  reg [BANK_W-1:0] offer_bank_reg;
+  reg [ROW_W-1:0] offer_row_reg;
+  reg [DBYTES-1:0] offer_be_reg;
+  reg [DLEN-1:0] offer_data_reg;
+
   reg accept_valid_reg;
   reg [TAG_W-1:0] accept_tag_reg;
   reg [GRP_W-1:0] accept_group_reg;
@@ -151,7 +170,7 @@ module dvr_wrport #(
   // READY
   // The kept entry takes only the oldest tag with an open destination group.
   wire keep_hit = ~ent_valid_reg[KEPT] & oldest_valid & (s_wr_tag == oldest_tag);
-  wire pool_free = ~ent_valid_reg[0] | ~ent_valid_reg[1];
+  wire pool_free = ~&ent_valid_reg[KEPT-1:0];
 
   assign s_wr_ready = rst_n & (pool_free | keep_hit);
 
@@ -168,7 +187,8 @@ module dvr_wrport #(
   reg [ERR_W-1:0] fill_code;
   reg [NENT-1:0] fill_sel;
 
-  always @* begin
+  always @* begin : p_fill
+    integer e;
     if (!valid[s_wr_tag]) begin
       fill_code = ERR_NOTAG;
     end else if (!vd_en[s_wr_tag]) begin
@@ -180,12 +200,15 @@ module dvr_wrport #(
       fill_code = ERR_NONE;
     end
 
+    fill_sel = {NENT{1'b0}};
     if (keep_hit) begin
-      fill_sel = 3'b100;
-    end else if (!ent_valid_reg[0]) begin
-      fill_sel = 3'b001;
+      fill_sel[KEPT] = 1'b1;
     end else begin
-      fill_sel = 3'b010;
+      for (e = KEPT - 1; e >= 0; e = e - 1) begin
+        if (!ent_valid_reg[e]) begin
+          fill_sel = {{(NENT - 1) {1'b0}}, 1'b1} << e;
+        end
+      end
     end
     fill_sel = fill_sel & {NENT{fire}};
   end
@@ -292,29 +315,17 @@ module dvr_wrport #(
     end
   end
 
-  // OFFER
-  // The oldest instruction's clear entry goes to the bank queues, the
-  // earliest one among writes of one instruction. The first refused entry
-  // to arrive leaves with its report. Writes of one tag and group pass the
-  // same checks in every cycle, so these orders alone keep them in order.
-  reg [NENT-1:0] offer;
+  // REFUSAL
+  // The first refused entry to arrive leaves with its report. The offered
+  // entry is not refused while it is offered, so that it never leaves twice.
   reg [NENT-1:0] refuse;
 
-  always @* begin : p_offer
+  always @* begin : p_refuse
     integer e;
     integer f;
-    reg [TAG_W-1:0] rank_e;
-    reg [TAG_W-1:0] rank_f;
     for (e = 0; e < NENT; e = e + 1) begin
-      offer[e]  = ent_clear[e];
-      refuse[e] = ent_error[e];
-      rank_e = ent_rank[e*TAG_W+:TAG_W];
+      refuse[e] = ent_error[e] & ~offer_entry_reg[e];
       for (f = 0; f < NENT; f = f + 1) begin
-        rank_f = ent_rank[f*TAG_W+:TAG_W];
-        if (f != e && ent_clear[f] &&
-            ((rank_f < rank_e) || ((rank_f == rank_e) && ent_before_reg[f*NENT+e]))) begin
-          offer[e] = 1'b0;
-        end
         if (f != e && ent_error[f] && ent_before_reg[f*NENT+e]) begin
           refuse[e] = 1'b0;
         end
@@ -322,58 +333,111 @@ module dvr_wrport #(
     end
   end
 
-  // OFFERED WRITE
+  // OFFER
+  // The offer is a set of flops, picked a cycle ahead from this cycle's
+  // checks, because hazards against older slots only clear. A clear entry is
+  // offered next when its bank queue has two free entries now, since one may
+  // fill in this cycle. The oldest instruction's entry goes first, then the
+  // earliest arrival, so writes of one tag and group leave in order. Two
+  // picks are made, and this cycle's accept selects between them.
+  wire offer_hold = write_hold | drain_hold[offer_tag_reg];
+  wire offer_taken = offer_valid_reg & ~offer_hold & wr_accept;
+  reg [BANKS-1:0] queue_room;
+  reg [NENT-1:0] stay_ready;  // offerable next cycle if this offer stays
+  reg [NENT-1:0] taken_ready;  // offerable next cycle if this offer leaves
+  reg [NENT-1:0] stay_pick;
+  reg [NENT-1:0] taken_pick;
+
+  always @* begin : p_offer
+    integer b;
+    integer e;
+    integer f;
+    reg [TAG_W-1:0] rank_e;
+    reg [TAG_W-1:0] rank_f;
+    reg behind_offer;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      queue_room[b] = wq_count[b*QCNT_W+:QCNT_W] < QUEUE_SPARE;
+    end
+
+    // A closing write leaves the later writes of its group to be refused.
+    for (e = 0; e < NENT; e = e + 1) begin
+      behind_offer = offer_last_reg & (ent_tag_reg[e*TAG_W+:TAG_W] == offer_tag_reg) &
+          (ent_group_reg[e*GRP_W+:GRP_W] == offer_group_reg);
+      stay_ready[e] = ent_clear[e] & ~ent_killed[e] & queue_room[ent_bank_reg[e*BANK_W+:BANK_W]];
+      taken_ready[e] = stay_ready[e] & ~offer_entry_reg[e] & ~behind_offer;
+    end
+
+    for (e = 0; e < NENT; e = e + 1) begin
+      stay_pick[e] = stay_ready[e];
+      taken_pick[e] = taken_ready[e];
+      rank_e = ent_rank[e*TAG_W+:TAG_W];
+      for (f = 0; f < NENT; f = f + 1) begin
+        rank_f = ent_rank[f*TAG_W+:TAG_W];
+        if (f != e && ((rank_f < rank_e) || ((rank_f == rank_e) && ent_before_reg[f*NENT+e]))) begin
+          if (stay_ready[f]) begin
+            stay_pick[e] = 1'b0;
+          end
+          if (taken_ready[f]) begin
+            taken_pick[e] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  wire [NENT-1:0] offer_entry_next = offer_taken ? taken_pick : stay_pick;
+
+  // NEXT OFFER FIELDS
   // A one-hot pick of entry flops
-  reg [TAG_W-1:0] pick_tag;
-  reg [GRP_W-1:0] pick_group;
-  reg pick_last;
-  reg [WORD_W-1:0] pick_word;
-  reg [BANK_W-1:0] pick_bank;
-  reg [ROW_W-1:0] pick_row;
-  reg [TAG_W-1:0] pick_age;
-  reg [DBYTES-1:0] pick_be;
-  reg [DLEN-1:0] pick_data;
+  reg [TAG_W-1:0] next_tag;
+  reg [GRP_W-1:0] next_group;
+  reg next_last;
+  reg [WORD_W-1:0] next_word;
+  reg [BANK_W-1:0] next_bank;
+  reg [ROW_W-1:0] next_row;
+  reg [DBYTES-1:0] next_be;
+  reg [DLEN-1:0] next_data;
   reg [TAG_W-1:0] drop_tag;
   reg [ERR_W-1:0] drop_code;
 
   always @* begin : p_pick
     integer e;
-    pick_tag = {TAG_W{1'b0}};
-    pick_group = {GRP_W{1'b0}};
-    pick_last = 1'b0;
-    pick_word = {WORD_W{1'b0}};
-    pick_bank = {BANK_W{1'b0}};
-    pick_row = {ROW_W{1'b0}};
-    pick_age = {TAG_W{1'b0}};
-    pick_be = {DBYTES{1'b0}};
-    pick_data = {DLEN{1'b0}};
+    next_tag = {TAG_W{1'b0}};
+    next_group = {GRP_W{1'b0}};
+    next_last = 1'b0;
+    next_word = {WORD_W{1'b0}};
+    next_bank = {BANK_W{1'b0}};
+    next_row = {ROW_W{1'b0}};
+    next_be = {DBYTES{1'b0}};
+    next_data = {DLEN{1'b0}};
     drop_tag = {TAG_W{1'b0}};
     drop_code = {ERR_W{1'b0}};
     for (e = 0; e < NENT; e = e + 1) begin
-      pick_tag = pick_tag | ({TAG_W{offer[e]}} & ent_tag_reg[e*TAG_W+:TAG_W]);
-      pick_group = pick_group | ({GRP_W{offer[e]}} & ent_group_reg[e*GRP_W+:GRP_W]);
-      pick_last = pick_last | (offer[e] & ent_last_reg[e]);
-      pick_word = pick_word | ({WORD_W{offer[e]}} & ent_word_reg[e*WORD_W+:WORD_W]);
-      pick_bank = pick_bank | ({BANK_W{offer[e]}} & ent_bank_reg[e*BANK_W+:BANK_W]);
-      pick_row = pick_row | ({ROW_W{offer[e]}} & ent_row_reg[e*ROW_W+:ROW_W]);
-      pick_age = pick_age | ({TAG_W{offer[e]}} & ent_rank[e*TAG_W+:TAG_W]);
-      pick_be = pick_be | ({DBYTES{offer[e]}} & ent_be_reg[e*DBYTES+:DBYTES]);
-      pick_data = pick_data | ({DLEN{offer[e]}} & ent_data_reg[e*DLEN+:DLEN]);
+      next_tag = next_tag | ({TAG_W{offer_entry_next[e]}} & ent_tag_reg[e*TAG_W+:TAG_W]);
+      next_group = next_group | ({GRP_W{offer_entry_next[e]}} & ent_group_reg[e*GRP_W+:GRP_W]);
+      next_last = next_last | (offer_entry_next[e] & ent_last_reg[e]);
+      next_word = next_word | ({WORD_W{offer_entry_next[e]}} & ent_word_reg[e*WORD_W+:WORD_W]);
+      next_bank = next_bank | ({BANK_W{offer_entry_next[e]}} & ent_bank_reg[e*BANK_W+:BANK_W]);
+      next_row = next_row | ({ROW_W{offer_entry_next[e]}} & ent_row_reg[e*ROW_W+:ROW_W]);
+      next_be = next_be | ({DBYTES{offer_entry_next[e]}} & ent_be_reg[e*DBYTES+:DBYTES]);
+      next_data = next_data | ({DLEN{offer_entry_next[e]}} & ent_data_reg[e*DLEN+:DLEN]);
       drop_tag = drop_tag | ({TAG_W{refuse[e]}} & ent_tag_reg[e*TAG_W+:TAG_W]);
       drop_code = drop_code | ({ERR_W{refuse[e]}} & ent_code[e*ERR_W+:ERR_W]);
     end
   end
 
-  assign wr_req = rst_n & |offer;
-  assign wr_tag = pick_tag;
-  assign wr_group = pick_group;
-  assign wr_last = pick_last;
-  assign wr_word = pick_word;
-  assign wr_bank = pick_bank;
-  assign wr_row = pick_row;
-  assign wr_age = pick_age;
-  assign wr_be = pick_be;
-  assign wr_data = pick_data;
+  // OFFERED WRITE
+  // The holds and the age are the only logic between flops and the lanes.
+  assign wr_req = rst_n & offer_valid_reg & ~offer_hold;
+  assign wr_tag = offer_tag_reg;
+  assign wr_group = offer_group_reg;
+  assign wr_last = offer_last_reg;
+  assign wr_word = offer_word_reg;
+  assign wr_bank = offer_bank_reg;
+  assign wr_row = offer_row_reg;
+  assign wr_age = rank[offer_tag_reg*TAG_W+:TAG_W];
+  assign wr_be = offer_be_reg;
+  assign wr_data = offer_data_reg;
 
   // Refusals of a tag killed in this cycle go without a report
   assign wr_drop = rst_n & |(refuse & ~ent_killed);
@@ -383,15 +447,15 @@ module dvr_wrport #(
   // NEXT STATE
   // A write taken by its bank queue in the kill cycle is dropped there by
   // the registered kill, so only its acceptance report is suppressed.
-  wire [NENT-1:0] leave = (offer & {NENT{wr_accept}}) | refuse | ent_killed;
-  wire accepted = wr_req & wr_accept & ~kill_free[pick_tag];
+  wire [NENT-1:0] leave = (offer_entry_reg & {NENT{offer_taken}}) | refuse | ent_killed;
+  wire accepted = offer_taken & ~kill_free[offer_tag_reg];
   reg [NENT-1:0] ent_valid_next;
   reg [NENT*NENT-1:0] ent_before_next;
 
   always @* begin : p_next
     integer e;
     integer f;
-    ent_valid_next = (ent_valid_reg & ~leave) | fill_sel;
+    ent_valid_next  = (ent_valid_reg & ~leave) | fill_sel;
     ent_before_next = ent_before_reg;
     for (e = 0; e < NENT; e = e + 1) begin
       if (fill_sel[e]) begin
@@ -407,15 +471,19 @@ module dvr_wrport #(
     if (!rst_n) begin
       ent_valid_reg <= {NENT{1'b0}};
       ent_before_reg <= {NENT * NENT{1'b0}};
+      offer_entry_reg <= {NENT{1'b0}};
+      offer_valid_reg <= 1'b0;
       accept_valid_reg <= 1'b0;
     end else begin
       ent_valid_reg <= ent_valid_next;
       ent_before_reg <= ent_before_next;
+      offer_entry_reg <= offer_entry_next;
+      offer_valid_reg <= |offer_entry_next;
       accept_valid_reg <= accepted;
     end
   end
 
-  // Entry payload, not reset
+  // Entry and offer payload, not reset
   always @(posedge clk) begin : p_payload
     integer e;
     for (e = 0; e < NENT; e = e + 1) begin
@@ -431,8 +499,16 @@ module dvr_wrport #(
         ent_data_reg[e*DLEN+:DLEN] <= s_wr_data;
       end
     end
-    accept_tag_reg   <= pick_tag;
-    accept_group_reg <= pick_group;
+    offer_tag_reg <= next_tag;
+    offer_group_reg <= next_group;
+    offer_last_reg <= next_last;
+    offer_word_reg <= next_word;
+    offer_bank_reg <= next_bank;
+    offer_row_reg <= next_row;
+    offer_be_reg <= next_be;
+    offer_data_reg <= next_data;
+    accept_tag_reg <= offer_tag_reg;
+    accept_group_reg <= offer_group_reg;
   end
 
   // TAGS HELD

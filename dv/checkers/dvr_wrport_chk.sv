@@ -24,10 +24,12 @@ module dvr_wrport_chk #(
     kill_free,
     write_hold,
     drain_hold,
+    wq_count,
     wr_req,
     wr_tag,
     wr_group,
     wr_last,
+    wr_bank,
     wr_data,
     wr_accept,
     wr_drop,
@@ -39,6 +41,7 @@ module dvr_wrport_chk #(
     ent_valid_reg,
     ent_tag_reg,
     ent_group_reg,
+    ent_bank_reg,
     ent_last_reg,
     ent_data_reg,
     ent_clear,
@@ -47,8 +50,9 @@ module dvr_wrport_chk #(
 );
   `include "dvr_defs.vh"
 
-  localparam int NENT = 3;
-  localparam int KEPT = 2;
+  localparam int NENT = 4;
+  localparam int KEPT = 3;
+  localparam int QCNT_W = $clog2(WQ_DEPTH + 1);
   localparam int NSHADOW = 8;  // more than the stage holds, so an extra write shows
   localparam int WAIT_LIMIT = 64;
 
@@ -68,10 +72,12 @@ module dvr_wrport_chk #(
   input logic [NSLOT-1:0] kill_free;
   input logic write_hold;
   input logic [NSLOT-1:0] drain_hold;
+  input logic [BANKS*QCNT_W-1:0] wq_count;
   input logic wr_req;
   input logic [TAG_W-1:0] wr_tag;
   input logic [GRP_W-1:0] wr_group;
   input logic wr_last;
+  input logic [BANK_W-1:0] wr_bank;
   input logic [DLEN-1:0] wr_data;
   input logic wr_accept;
   input logic wr_drop;
@@ -83,6 +89,7 @@ module dvr_wrport_chk #(
   input logic [NENT-1:0] ent_valid_reg;
   input logic [NENT*TAG_W-1:0] ent_tag_reg;
   input logic [NENT*GRP_W-1:0] ent_group_reg;
+  input logic [NENT*BANK_W-1:0] ent_bank_reg;
   input logic [NENT-1:0] ent_last_reg;
   input logic [NENT*DLEN-1:0] ent_data_reg;
   input logic [NENT-1:0] ent_clear;
@@ -199,12 +206,25 @@ module dvr_wrport_chk #(
   end
 
   // WAIT OF A CLEAR ENTRY
+  // Only cycles in which the entry's bank queue has a spare entry count.
   int clear_wait[NENT];
   logic [NSLOT-1:0] held_tags;
+  logic [NENT-1:0] ent_room;
+  logic [BANKS*QCNT_W-1:0] last_count;
+
+  always_comb begin
+    for (int e = 0; e < NENT; e++) begin
+      ent_room[e] =
+          int'(wq_count[int'(ent_bank_reg[e*BANK_W+:BANK_W])*QCNT_W+:QCNT_W]) < WQ_DEPTH - 1;
+    end
+  end
+
+  always_ff @(posedge clk) last_count <= wq_count;
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < NENT; e++) begin
-      if (!rst_n || !ent_clear[e] || (wr_req && wr_accept && wr_tag == ent_tag_reg[e*TAG_W+:TAG_W]
+      if (!rst_n || !ent_clear[e] || !ent_room[e] ||
+          (wr_req && wr_accept && wr_tag == ent_tag_reg[e*TAG_W+:TAG_W]
           && wr_group == ent_group_reg[e*GRP_W+:GRP_W])) begin
         clear_wait[e] <= 0;
       end else if (clear_wait[e] < WAIT_LIMIT) begin
@@ -244,12 +264,18 @@ module dvr_wrport_chk #(
 
   a_ready_pool :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      !(&ent_valid_reg[1:0]) |-> s_wr_ready);
+      !(&ent_valid_reg[KEPT-1:0]) |-> s_wr_ready);
 
   // OFFER AND ACCEPTANCE
   a_offer_held :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
       wr_req |-> !write_hold && !drain_hold[wr_tag]);
+
+  // A write is offered only to a queue that kept a free entry after any
+  // write of the cycle before.
+  a_offer_room :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+      wr_req |-> int'(last_count[int'(wr_bank)*QCNT_W+:QCNT_W]) < WQ_DEPTH - 1);
 
   a_accept_pulse :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
@@ -262,7 +288,8 @@ module dvr_wrport_chk #(
 
   a_clear_wait :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-      clear_wait[0] < WAIT_LIMIT && clear_wait[1] < WAIT_LIMIT && clear_wait[2] < WAIT_LIMIT);
+      clear_wait[0] < WAIT_LIMIT && clear_wait[1] < WAIT_LIMIT && clear_wait[2] < WAIT_LIMIT &&
+      clear_wait[3] < WAIT_LIMIT);
 
 endmodule
 

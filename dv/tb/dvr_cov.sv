@@ -671,8 +671,8 @@ module dvr_cov_wrport #(
 
   localparam integer PTR_W = GRP_W + 1;
   localparam integer NOPS = NSLOT * NOPND;
-  localparam integer NENT = 3;
-  localparam integer KEPT = 2;
+  localparam integer NENT = 4;
+  localparam integer KEPT = 3;
 
   input logic clk;
   input logic rst_n;
@@ -731,7 +731,7 @@ module dvr_cov_wrport #(
     end
   end
 
-  assign pool_refusal = s_wr_valid && !s_wr_ready && &ent_valid_reg[1:0];
+  assign pool_refusal = s_wr_valid && !s_wr_ready && &ent_valid_reg[KEPT-1:0];
   assign kept_used = fill_sel[KEPT];
 
   covergroup cg_wrport;

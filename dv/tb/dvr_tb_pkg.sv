@@ -926,8 +926,8 @@ package dvr_tb_pkg;
   // WRITE PORT OR LOAD PORT
   // A write-port write waits in the port stage from its handshake until an
   // acceptance pulse or an error report names it, or a kill drops it.
-  localparam int STAGE_POOL = 2;
-  localparam int STAGE_ENTRIES = 3;
+  localparam int STAGE_POOL = 3;
+  localparam int STAGE_ENTRIES = 4;
   localparam int WR_ERR_BOUND = 4;  // cycles from the first check that can refuse a write to its report
 
   class port_c;

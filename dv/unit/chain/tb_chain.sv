@@ -16,6 +16,7 @@ module tb #(
   localparam int STALL_LIMIT = 4000;
   localparam int WATCHDOG_CYCLES = 80000;
   localparam int MAX_ERRORS = 5;
+  localparam int QCNT_W = $clog2(WQ_DEPTH + 1);
 
   // DEVICE PORTS
   logic clk = 1'b0;
@@ -98,6 +99,7 @@ module tb #(
   logic [NW*DBYTES-1:0] wr_be;
   logic [NW*DLEN-1:0] wr_data;
   logic [NW-1:0] wr_accept;
+  logic [BANKS*QCNT_W-1:0] wq_count;
   logic m_wr_oldest_valid;
   logic [TAG_W-1:0] m_wr_oldest_tag;
   logic [NW-1:0] m_wr_accept;
@@ -603,6 +605,7 @@ module tb #(
   st_entry_t st[$];
   longint st_seq_next;
   int st_offer[NW];  // entry the unit must offer, or -1
+  longint st_offer_seq[NW];  // the write picked for this cycle's offer, or -1
   int st_refuse[NW];  // entry the unit must refuse, or -1
   bit e_acc_valid[NW];  // acceptance pulses expected in the next cycle
   int e_acc_tag[NW];
@@ -632,27 +635,63 @@ module tb #(
     return m_writer_open(st[i].tag, word) || m_reader_ahead(st[i].tag, word);
   endfunction
 
-  // Oldest instruction first, then arrival, for the offer; arrival alone
-  // for the refusal
+  // The offer was picked in the cycle before, and this cycle's holds
+  // withdraw it. Arrival order alone picks the refusal.
   function automatic void st_pick();
     for (int p = 0; p < NW; p++) begin
       st_offer[p]  = -1;
       st_refuse[p] = -1;
+      foreach (st[i]) if (st[i].seq == st_offer_seq[p]) st_offer[p] = i;
+      if (st_offer_seq[p] >= 0 && st_offer[p] < 0)
+        fail($sformatf("write port %0d: the offered write left its stage", p));
+      if (st_offer[p] >= 0 && !st_checked(st_offer[p])) st_offer[p] = -1;
     end
     foreach (st[i]) begin
       int p = st[i].port;
       if (!st_checked(i)) continue;
-      if (st_code(i) != ERR_NONE) begin
-        if (st_refuse[p] < 0) st_refuse[p] = i;
-      end else if (!st_hazard(i)) begin
-        if (st_offer[p] < 0 || m_seq[st[i].tag] < m_seq[st[st_offer[p]].tag]) st_offer[p] = i;
+      if (st_code(i) != ERR_NONE && st_refuse[p] < 0) st_refuse[p] = i;
+    end
+  endfunction
+
+  // Next cycle's offer: a clear write that stays, whose bank queue keeps a
+  // free entry whatever this cycle writes to it, the oldest instruction
+  // first and then the earliest arrival. A closing write that leaves now
+  // leaves the later writes of its group to be refused.
+  function automatic void st_pick_next(bit killed[NSLOT]);
+    for (int p = 0; p < NW; p++) begin
+      bit taken;
+      int next;
+      taken = wr_accept[p] && st_offer[p] >= 0;
+      next = -1;
+      foreach (st[i]) begin
+        int bank;
+        int row;
+        bit ahead;
+        if (st[i].port != p || (taken && i == st_offer[p]) || i == st_refuse[p] ||
+            killed[st[i].tag])
+          continue;
+        if (!st_checked(i) || st_code(i) != ERR_NONE || st_hazard(i)) continue;
+        ahead = 0;
+        for (int k = 0; k < i; k++) begin
+          if (st[k].port == p && st[k].tag == st[i].tag && st[k].group == st[i].group &&
+              !(taken && k == st_offer[p]) && k != st_refuse[p] && !killed[st[k].tag])
+            ahead = 1;
+        end
+        if (taken && st[st_offer[p]].last && st[st_offer[p]].tag == st[i].tag &&
+            st[st_offer[p]].group == st[i].group)
+          ahead = 1;
+        m_map(m_vd_reg[st[i].tag], st[i].group, bank, row);
+        if (ahead || l_count[bank] >= WQ_DEPTH - 1) continue;
+        if (next < 0 || m_seq[st[i].tag] < m_seq[st[next].tag]) next = i;
       end
+      st_offer_seq[p] = (next >= 0) ? st[next].seq : -1;
     end
   endfunction
 
   function automatic void st_reset();
     st.delete();
     for (int p = 0; p < NW; p++) begin
+      st_offer_seq[p] = -1;
       e_acc_valid[p] = 0;
       watch_seq[p] = -1;
       watch_code[p] = -1;
@@ -669,9 +708,11 @@ module tb #(
 
   bit rd_hold[NR];
 
-  // Bank write queues, reduced to a lifetime per accepted write
+  // Bank write queues, reduced to a lifetime per accepted write, and a
+  // queue fill per bank drawn apart from it
   int q_tag[$];
   int q_life[$];
+  int l_count[BANKS];
 
   // Transfer buffer entries, with an arrival number each
   bit b_valid[TB_DEPTH];
@@ -780,6 +821,7 @@ module tb #(
     st_reset();
     q_tag.delete();
     q_life.delete();
+    foreach (l_count[b]) l_count[b] = 0;
     for (int e = 0; e < TB_DEPTH; e++) b_valid[e] = 0;
     for (int p = 0; p < NR; p++) rd_hold[p] = 0;
     lm_rb = 0;
@@ -796,6 +838,10 @@ module tb #(
 
   // Lane outputs that come from its flops
   function automatic void lane_outputs();
+    for (int b = 0; b < BANKS; b++) begin
+      if (chance(10)) l_count[b] = chance(25) ? $urandom_range(WQ_DEPTH - 1, WQ_DEPTH) : 0;
+      wq_count[b*QCNT_W+:QCNT_W] = QCNT_W'(l_count[b]);
+    end
     tag_busy = '0;
     foreach (q_tag[i]) tag_busy[q_tag[i]] = 1'b1;
     tb_free  = 4'(TB_DEPTH - tb_count());
@@ -1684,7 +1730,7 @@ module tb #(
         if (st[i].kept) kept = 1;
         else pool++;
       end
-      ready_exp = pool < 2 || (!kept && m_wr_oldest_valid && s_wr_tag[p*TAG_W+:TAG_W] == m_wr_oldest_tag);
+      ready_exp = pool < 3 || (!kept && m_wr_oldest_valid && s_wr_tag[p*TAG_W+:TAG_W] == m_wr_oldest_tag);
       if (s_wr_ready[p] !== ready_exp)
         fail($sformatf(
              "write port %0d: ready %b with %0d pool entries and the kept one %s, tag %0d, oldest %b %0d",
@@ -1959,6 +2005,7 @@ module tb #(
       killed[s] = kill_take && ((m_valid[s] && m_seq[s] >= m_seq[s_kill_tag]) ||
                                 (last_iss_fire && s == m_expected));
     end
+    st_pick_next(killed);
     if (last_kill_code > 0) begin
       e_valid[SRC_KILL] = 1;
       e_code[SRC_KILL]  = last_kill_code;

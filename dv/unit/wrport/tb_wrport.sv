@@ -18,7 +18,8 @@ module tb #(
   localparam int WATCHDOG = CYCLES + 100;
   localparam int MAX_ERRORS = 10;
   localparam int MIN_HITS = 20;
-  localparam int POOL = 2;
+  localparam int POOL = 3;
+  localparam int QCNT_W = $clog2(WQ_DEPTH + 1);
   localparam int SKEW_SHIFT = (BANKS > WPR) ? $clog2(BANKS / WPR) : 0;
 
   // DEVICE PORTS
@@ -51,6 +52,7 @@ module tb #(
   logic [NSLOT-1:0] kill_free;
   logic write_hold;
   logic [NSLOT-1:0] drain_hold;
+  logic [BANKS*QCNT_W-1:0] wq_count;
   logic wr_req;
   logic [TAG_W-1:0] wr_tag;
   logic [GRP_W-1:0] wr_group;
@@ -109,6 +111,7 @@ module tb #(
       .kill_free(kill_free),
       .write_hold(write_hold),
       .drain_hold(drain_hold),
+      .wq_count(wq_count),
       .wr_req(wr_req),
       .wr_tag(wr_tag),
       .wr_group(wr_group),
@@ -257,9 +260,12 @@ module tb #(
     logic [DBYTES-1:0] en;
     int code;  // known at the handshake
     bit kept;
+    int id;
   } entry_t;
 
   entry_t stage[$];
+  int next_id = 0;
+  int offer_id = -1;  // entry offered in this cycle, picked in the last
 
   function automatic int code_now(int i);
     entry_t e = stage[i];
@@ -276,7 +282,13 @@ module tb #(
     return 1'b0;
   endfunction
 
+  function automatic int index_of(int id);
+    foreach (stage[i]) if (stage[i].id == id) return i;
+    return -1;
+  endfunction
+
   // STIMULUS STATE
+  int t_count[BANKS];
   bit t_hold;
   bit t_drain[NSLOT];
   bit t_kill;
@@ -291,6 +303,7 @@ module tb #(
   int n_behind = 0;
   int n_killed = 0;
   int n_full = 0;
+  int n_no_room = 0;
   int n_code[16];
 
   // SLOT EVENTS
@@ -319,7 +332,7 @@ module tb #(
     return 1'b0;
   endfunction
 
-  // Between cycles: retire, issue, close groups from elsewhere and move
+  // Between cycles: retire, issue, close other groups and move
   // read pointers. A tag with a write in the stage neither retires nor is
   // issued again.
   function automatic void evolve();
@@ -332,10 +345,14 @@ module tb #(
       m_expected = (m_expected + 1) % NSLOT;
     end
     move_head();
+    // Only a write of the same tag and group closes a group that the stage
+    // holds a write of.
     if (chance(10)) begin
       int t = $urandom_range(NSLOT - 1);
       int g = $urandom_range(NGRP - 1);
-      m_closed[t][g] = 1'b1;
+      bit held = 1'b0;
+      foreach (stage[i]) if (stage[i].tag == t && stage[i].group == g) held = 1'b1;
+      if (!held) m_closed[t][g] = 1'b1;
     end
     for (int i = 0; i < NOPS; i++) begin
       if (m_op_war[i] && chance(10)) m_op_ptr[i]++;
@@ -370,6 +387,7 @@ module tb #(
     oldest_valid = oldest >= 0;
     oldest_tag = TAG_W'((oldest >= 0) ? oldest : 0);
     write_hold = t_hold;
+    for (int b = 0; b < BANKS; b++) wq_count[b*QCNT_W+:QCNT_W] = QCNT_W'(t_count[b]);
 
     // A write mostly names an open group of a slot in flight, the oldest
     // open slot's one in a third of the cycles.
@@ -410,26 +428,16 @@ module tb #(
     if (busy !== tags) fail($sformatf("busy %b, expected %b", busy, tags));
     if (pool_used == POOL && !ready) n_full++;
 
-    // The oldest clear entry is offered, and the earliest refused one leaves.
+    // The offer was picked in the cycle before, and the holds of this cycle
+    // withdraw it. The earliest refused entry leaves.
+    offer = index_of(offer_id);
+    if (offer_id >= 0 && offer < 0) fail($sformatf("offered entry %0d left the stage", offer_id));
+    if (offer >= 0 && (t_hold || t_drain[stage[offer].tag])) offer = -1;
     foreach (stage[i]) begin
       int code = code_now(i);
-      int word = word_of(m_base[stage[i].tag], stage[i].group);
       bit checked = !t_hold && !t_drain[stage[i].tag] && !behind(i);
       if (behind(i)) n_behind++;
-      if (!checked) continue;
-      if (code != ERR_NONE) begin
-        if (refuse < 0) refuse = i;
-        continue;
-      end
-      if (waw_of(stage[i].tag, word)) begin
-        n_waw++;
-        continue;
-      end
-      if (war_of(stage[i].tag, word)) begin
-        n_war++;
-        continue;
-      end
-      if (offer < 0 || rank_of(stage[i].tag) < rank_of(stage[offer].tag)) offer = i;
+      if (checked && code != ERR_NONE && refuse < 0) refuse = i;
     end
 
     if (wr_req !== (offer >= 0)) fail($sformatf("wr_req %b, expected offer %0d", wr_req, offer));
@@ -463,22 +471,60 @@ module tb #(
                      accept_tag, accept_group, expect_accept, expect_accept_tag,
                      expect_accept_group));
 
-    // Next state of the reference stage
-    expect_accept = 1'b0;
-    if (offer >= 0 && wr_accept) begin
-      entry_t e = stage[offer];
-      if (!kill_free[e.tag]) begin
-        expect_accept = 1'b1;
-        expect_accept_tag = e.tag;
-        expect_accept_group = e.group;
-        n_accept++;
-        if (e.last) m_closed[e.tag][e.group] = 1'b1;
-      end
-    end
+    // Next cycle's offer: a clear entry that stays, whose bank queue keeps a
+    // free entry whatever this cycle writes to it, the oldest tag first and
+    // then the earliest arrival. A closing write that leaves now leaves the
+    // later writes of its group to be refused.
     begin
       bit gone[$];
-      foreach (stage[i]) gone.push_back((i == offer && wr_accept) || i == refuse ||
+      bit taken;
+      int next_offer;
+      bit no_room;
+      taken = offer >= 0 && wr_accept;
+      foreach (stage[i]) gone.push_back((i == offer && taken) || i == refuse ||
                                         kill_free[stage[i].tag]);
+      next_offer = -1;
+      no_room = 1'b0;
+      foreach (stage[i]) begin
+        entry_t e = stage[i];
+        int word = word_of(m_base[e.tag], e.group);
+        bit ahead = 1'b0;
+        if (gone[i] || t_hold || t_drain[e.tag] || code_now(i) != ERR_NONE) continue;
+        for (int j = 0; j < i; j++) begin
+          if (!gone[j] && stage[j].tag == e.tag && stage[j].group == e.group) ahead = 1'b1;
+        end
+        if (taken && stage[offer].last && stage[offer].tag == e.tag &&
+            stage[offer].group == e.group)
+          ahead = 1'b1;
+        if (ahead) continue;
+        if (waw_of(e.tag, word)) begin
+          n_waw++;
+          continue;
+        end
+        if (war_of(e.tag, word)) begin
+          n_war++;
+          continue;
+        end
+        if (t_count[bank_of(word)] >= WQ_DEPTH - 1) begin
+          no_room = 1'b1;
+          continue;
+        end
+        if (next_offer < 0 || rank_of(e.tag) < rank_of(stage[next_offer].tag)) next_offer = i;
+      end
+      if (no_room && next_offer >= 0) n_no_room++;
+      offer_id = (next_offer >= 0) ? stage[next_offer].id : -1;
+
+      expect_accept = 1'b0;
+      if (taken) begin
+        entry_t e = stage[offer];
+        if (!kill_free[e.tag]) begin
+          expect_accept = 1'b1;
+          expect_accept_tag = e.tag;
+          expect_accept_group = e.group;
+          n_accept++;
+          if (e.last) m_closed[e.tag][e.group] = 1'b1;
+        end
+      end
       for (int i = stage.size() - 1; i >= 0; i--) begin
         if (gone[i]) begin
           if (kill_free[stage[i].tag]) n_killed++;
@@ -494,6 +540,7 @@ module tb #(
       e.data = s_wr_data;
       e.en = s_wr_elem_en;
       e.kept = !kept_used && oldest_valid && s_wr_tag == oldest_tag;
+      e.id = next_id++;
       if (!m_valid[e.tag]) e.code = ERR_NOTAG;
       else if (!m_vd_en[e.tag]) e.code = ERR_OPERAND;
       else if (e.group < m_lo[e.tag] || e.group >= m_hi[e.tag]) e.code = ERR_RANGE;
@@ -524,6 +571,7 @@ module tb #(
     t_hold = 1'b0;
     t_kill = 1'b0;
     t_kill_tag = 0;
+    foreach (t_count[b]) t_count[b] = 0;
     drive();
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -532,6 +580,9 @@ module tb #(
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       evolve();
       t_hold = chance(3);
+      for (int b = 0; b < BANKS; b++) begin
+        if (chance(30)) t_count[b] = chance(25) ? $urandom_range(WQ_DEPTH - 1, WQ_DEPTH) : 0;
+      end
       for (int t = 0; t < NSLOT; t++) t_drain[t] = chance(2);
       t_kill = chance(2) && m_valid[(m_head + 1) % NSLOT];
       t_kill_tag = (m_head + 1 + $urandom_range(1)) % NSLOT;
@@ -542,14 +593,15 @@ module tb #(
       @(negedge clk);
     end
 
-    $display("offers %0d, accepts %0d, kept fills %0d, full pool %0d", n_offer, n_accept, n_kept,
-             n_full);
+    $display("offers %0d, accepts %0d, kept fills %0d, full pool %0d, offers past a full queue %0d",
+             n_offer, n_accept, n_kept, n_full, n_no_room);
     $display("waits: WAW %0d, WAR %0d, behind its group %0d; killed entries %0d", n_waw, n_war,
              n_behind, n_killed);
     $display("refusals: NOTAG %0d, OPERAND %0d, RANGE %0d, CLOSED %0d", n_code[ERR_NOTAG],
              n_code[ERR_OPERAND], n_code[ERR_RANGE], n_code[ERR_CLOSED]);
     if (n_accept < MIN_HITS || n_kept < MIN_HITS || n_waw < MIN_HITS || n_war < MIN_HITS ||
-        n_behind < MIN_HITS || n_killed < MIN_HITS || n_full < MIN_HITS) begin
+        n_behind < MIN_HITS || n_killed < MIN_HITS || n_full < MIN_HITS ||
+        n_no_room < MIN_HITS) begin
       $error("a case was reached fewer than %0d times", MIN_HITS);
       errors++;
     end

@@ -1576,6 +1576,7 @@ module tb #(
       "wrport_kill_sweep": test_wrport_kill_sweep();
       "wrport_stream": test_wrport_stream();
       "wrport_errors": test_wrport_errors();
+      "wrport_queue_room": test_wrport_queue_room();
       "xlane_gather_rate": test_xlane_gather_rate();
       "xlane_bound": test_xlane_bound();
       "save_rate": test_save_rate();

@@ -549,3 +549,143 @@
     wait_idle("write errors");
     env.check_perf_sum = 1;
   endtask
+
+  // QUEUE ROOM
+  // Cross-lane windows of the older reader X take bank b in every cycle, and
+  // a cross-lane read wins its bank ahead of every save, so the save of W's
+  // first write to bank b is never granted and bank b's write queue fills.
+  // Port p takes QUEUE_DEPTH + 1 writes of W to bank b, so at least one of
+  // them must wait in the stage, and then writes of W to other banks. Each of
+  // those must be accepted while a bank-b write waits.
+  localparam int QUEUE_DEPTH = 4;  // writes a bank queue holds
+
+  function automatic int staged_bank(int port, instr_c ins, int bank, int base);
+    int n;
+    n = 0;
+    foreach (env.wp[port].stage[i])
+    if (env.wp[port].stage[i].ins == ins && bank_of(base + env.wp[port].stage[i].group / WPR,
+                                                    env.wp[port].stage[i].group % WPR) == bank)
+      n++;
+    return n;
+  endfunction
+
+  task automatic queue_room_round(int round);
+    instr_c operand;
+    instr_c x;
+    instr_c w;
+    data_t none[int];
+    int p;
+    int n;
+    int bank;
+    int per;
+    int same[$];
+    int windows[$];
+    int blocked[$];
+    int others[$];
+    int taken[int];
+    int waiting;
+    int longest;
+    p = round % NW;
+    n = groups_of(3);
+    per = DLEN / 8;
+
+    // X reads v8 across lanes, W writes v16, both at LMUL 8 and SEW 8. X
+    // is not speculative, so that W's undo reservation never waits for X's
+    // commit, which the test holds back.
+    operand = xl_writer(8, 0, 3);
+    xl_issue(operand);
+    xl_write_dest(operand, none, "queue room operand");
+    xl_finish(operand);
+    x = new_instr(K_READ, 0, 3, vlmax_of(0, 3));
+    x.src_en[1] = 1;
+    x.src_reg[1] = 8;
+    x.src_xlane[1] = 1;
+    x.vd_en = 1;
+    x.vd_reg = 24;
+    x.spec = 0;
+    xl_issue(x);
+    xl_settle();
+    env.core.hold_commit = 1;
+    w = stage_writer(16, 3);
+    push(w);
+    wait_issued();
+
+    // Windows alternate between two groups of v8 in one bank, far apart,
+    // so every window reads its bank again.
+    bank = bank_of(8, round % WPR);
+    for (int g = 0; g < n; g++) if (bank_of(8 + g / WPR, g % WPR) == bank) same.push_back(g);
+    foreach (same[k]) if (windows.size() == 0 && same[k] - same[0] >= 2) windows = {same[0], same[k]};
+    if (windows.size() < 2) wrport_stop($sformatf("no two far groups of v8 in bank %0d", bank));
+    for (int g = 0; g < n; g++) begin
+      if (bank_of(16 + g / WPR, g % WPR) == bank) blocked.push_back(g);
+      else others.push_back(g);
+    end
+    for (int k = 0; k < 400; k++) xl.push(x, 1, windows[k%2] * per, k == 399);
+    phase = "cross-lane windows on one bank";
+    tick(4);
+    if (xl.idle()) wrport_stop("the cross-lane windows did not start");
+
+    // The first closing write of a bank-b group goes after a partial one
+    // when the bank holds fewer groups than the queue has entries.
+    if (blocked.size() <= QUEUE_DEPTH)
+      env.wp[p].add(undo_item(w, blocked[0], rand_data(), all_en(), 0));
+    for (int k = 0; k < blocked.size() && k <= QUEUE_DEPTH; k++)
+      env.wp[p].add(undo_item(w, blocked[k], rand_data(), all_en(), 1));
+    wait_staged(p, w, 1, "first write to the blocked bank");
+    for (int k = 0; k < others.size() && k < 3 * QUEUE_DEPTH; k++)
+      env.wp[p].add(undo_item(w, others[k], rand_data(), all_en(), 1));
+
+    // Every write to another bank is accepted while a bank-b write waits
+    phase = "writes past the full queue";
+    waiting = 0;
+    for (int left = wrport_wait_limit;; left--) begin
+      int open;
+      if (left == 0) wrport_stop("writes to other banks not accepted");
+      tick(1);
+      open = 0;
+      for (int k = 0; k < others.size() && k < 3 * QUEUE_DEPTH; k++) begin
+        if (!w.closed.exists(others[k])) open++;
+      end
+      foreach (env.wp[p].stage[i])
+      if (env.wp[p].stage[i].ins == w && !taken.exists(env.wp[p].stage[i].group))
+        taken[env.wp[p].stage[i].group] = env.wp[p].stage[i].taken_at;
+      if (xl.idle()) wrport_stop("the cross-lane windows ended before the other writes");
+      if (staged_bank(p, w, bank, 16) > waiting) waiting = staged_bank(p, w, bank, 16);
+      if (open == 0) break;
+    end
+    longest = 0;
+    for (int k = 0; k < others.size() && k < 3 * QUEUE_DEPTH; k++) begin
+      int g = others[k];
+      if (taken.exists(g) && w.closed[g] - taken[g] > longest) longest = w.closed[g] - taken[g];
+    end
+    $display(
+        "CHECK wrport_queue_room %s: round %0d port %0d bank %0d, %0d writes to other banks accepted, the slowest %0d cycles after its handshake, up to %0d bank-%0d writes waiting in the stage",
+        cfg_name, round, p, bank, (others.size() < 3 * QUEUE_DEPTH) ? others.size() :
+        3 * QUEUE_DEPTH, longest, waiting, bank);
+    if (waiting == 0)
+      fail($sformatf(
+           "queue_room round %0d: no write to bank %0d waited in the stage, so its queue never filled",
+           round,
+           bank
+           ));
+
+    // The windows end, bank b drains, and W writes the rest of v16
+    xl_wait("end of the cross-lane windows");
+    for (int k = QUEUE_DEPTH + 1; k < blocked.size(); k++)
+      env.wp[p].add(undo_item(w, blocked[k], rand_data(), all_en(), 1));
+    for (int k = 3 * QUEUE_DEPTH; k < others.size(); k++)
+      env.wp[p].add(undo_item(w, others[k], rand_data(), all_en(), 1));
+    for (int g = 0; g < n; g++) wait_closed(w, g, "writes of v16");
+    env.core.hold_commit = 0;
+    undo_finish(w);
+    xl_write_dest(x, none, "queue room reader's destination");
+    xl_finish(x);
+    wait_idle("queue room round");
+    read_back(16, 3, "read back after the full queue");
+  endtask
+
+  task automatic test_wrport_queue_room();
+    undo_setup();
+    for (int round = 0; round < 2 * NW; round++) queue_room_round(round);
+    xl_close("wrport_queue_room");
+  endtask

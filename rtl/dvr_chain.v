@@ -316,6 +316,7 @@ module dvr_chain #(
   reg [NSLOT-1:0] spec_reg;
   reg [TAG_W-1:0] expected_reg;
   reg [TAG_W-1:0] head_reg;
+  reg [TAG_W-1:0] head_next;  // also read by the write port stages
 
   // KILL AND ROLLBACK
   wire kill_take;  // accepted kill or fault
@@ -657,6 +658,7 @@ module dvr_chain #(
           .valid(valid_reg),
           .older(older),
           .rank(rank),
+          .head_next(head_next),
           .vd_en(vd_en_reg),
           .vd_base(vd_base_reg),
           .vd_eew(vd_eew_reg),
@@ -998,7 +1000,6 @@ module dvr_chain #(
   reg [NSLOT-1:0] committed_next;
   reg [NSLOT-1:0] spec_next;
   reg [TAG_W-1:0] expected_next;
-  reg [TAG_W-1:0] head_next;
 
   always @* begin : p_next
     valid_next = valid_reg & ~retire;

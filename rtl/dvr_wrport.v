@@ -24,6 +24,7 @@ module dvr_wrport #(
     valid,
     older,
     rank,
+    head_next,
     vd_en,
     vd_base,
     vd_eew,
@@ -89,6 +90,7 @@ module dvr_wrport #(
   input [NSLOT-1:0] valid;
   input [NSLOT*NSLOT-1:0] older;  // row t: valid slots older than tag t
   input [NSLOT*TAG_W-1:0] rank;  // distance from the oldest slot
+  input [TAG_W-1:0] head_next;  // oldest slot of the next cycle
   input [NSLOT-1:0] vd_en;
   input [NSLOT*REG_W-1:0] vd_base;
   input [NSLOT*3-1:0] vd_eew;
@@ -155,6 +157,7 @@ module dvr_wrport #(
   reg [NENT-1:0] offer_entry_reg;
   reg offer_valid_reg;
   reg [TAG_W-1:0] offer_tag_reg;
+  reg [TAG_W-1:0] offer_age_reg;  // rank of the offered tag in this cycle
   reg [GRP_W-1:0] offer_group_reg;
   reg offer_last_reg;
   reg [WORD_W-1:0] offer_word_reg;
@@ -427,7 +430,7 @@ module dvr_wrport #(
   end
 
   // OFFERED WRITE
-  // The holds and the age are the only logic between flops and the lanes.
+  // The holds are the only logic between flops and the lanes.
   assign wr_req = rst_n & offer_valid_reg & ~offer_hold;
   assign wr_tag = offer_tag_reg;
   assign wr_group = offer_group_reg;
@@ -435,7 +438,7 @@ module dvr_wrport #(
   assign wr_word = offer_word_reg;
   assign wr_bank = offer_bank_reg;
   assign wr_row = offer_row_reg;
-  assign wr_age = rank[offer_tag_reg*TAG_W+:TAG_W];
+  assign wr_age = offer_age_reg;
   assign wr_be = offer_be_reg;
   assign wr_data = offer_data_reg;
 
@@ -500,6 +503,7 @@ module dvr_wrport #(
       end
     end
     offer_tag_reg <= next_tag;
+    offer_age_reg <= next_tag - head_next;
     offer_group_reg <= next_group;
     offer_last_reg <= next_last;
     offer_word_reg <= next_word;

@@ -352,7 +352,8 @@
   // step. Group J of those four register groups lies in distinct banks, and
   // the writers are not speculative, so no save takes a bank. Every port
   // must take a write and pulse m_wr_accept in every cycle from its first
-  // to its last.
+  // to its last, and the first pulse comes three cycles after the first
+  // handshake at the earliest.
   task automatic test_wrport_stream();
     instr_c writers[$];
     instr_c w;
@@ -436,7 +437,7 @@
                pulses[p].size(),
                pulses[p][$] - pulses[p][0] + 1
                ));
-        if (pulses[p][0] - taken[p][0] < 2)
+        if (pulses[p][0] - taken[p][0] < 3)
           fail($sformatf(
                "stream round %0d: port %0d pulsed m_wr_accept %0d cycles after its first handshake",
                round,

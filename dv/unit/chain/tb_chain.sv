@@ -637,7 +637,7 @@ module tb #(
 
   // The offer was picked in the cycle before, and this cycle's holds
   // withdraw it. Arrival order alone picks the refusal.
-  function automatic void st_pick();
+  task automatic st_pick();
     for (int p = 0; p < NW; p++) begin
       st_offer[p]  = -1;
       st_refuse[p] = -1;
@@ -651,7 +651,7 @@ module tb #(
       if (!st_checked(i)) continue;
       if (st_code(i) != ERR_NONE && st_refuse[p] < 0) st_refuse[p] = i;
     end
-  endfunction
+  endtask
 
   // Next cycle's offer: a clear write that stays, whose bank queue keeps a
   // free entry whatever this cycle writes to it, the oldest instruction

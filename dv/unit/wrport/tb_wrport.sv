@@ -35,6 +35,7 @@ module tb #(
   logic [NSLOT-1:0] valid;
   logic [NSLOT*NSLOT-1:0] older;
   logic [NSLOT*TAG_W-1:0] rank;
+  logic [TAG_W-1:0] head_next;
   logic [NSLOT-1:0] vd_en;
   logic [NSLOT*REG_W-1:0] vd_base;
   logic [NSLOT*3-1:0] vd_eew;
@@ -94,6 +95,7 @@ module tb #(
       .valid(valid),
       .older(older),
       .rank(rank),
+      .head_next(head_next),
       .vd_en(vd_en),
       .vd_base(vd_base),
       .vd_eew(vd_eew),
@@ -332,10 +334,10 @@ module tb #(
     return 1'b0;
   endfunction
 
-  // Between cycles: retire, issue, close other groups and move
-  // read pointers. A tag with a write in the stage neither retires nor is
+  // At the end of a cycle: retire and issue, which give the next cycle's
+  // oldest slot. A tag with a write in the stage neither retires nor is
   // issued again.
-  function automatic void evolve();
+  function automatic void evolve_slots();
     for (int t = 0; t < NSLOT; t++) begin
       if (m_valid[t] && !is_open(t) && !stage_has(t) && chance(20)) m_valid[t] = 1'b0;
     end
@@ -345,6 +347,10 @@ module tb #(
       m_expected = (m_expected + 1) % NSLOT;
     end
     move_head();
+  endfunction
+
+  // Between cycles: close other groups and move read pointers
+  function automatic void evolve();
     // Only a write of the same tag and group closes a group that the stage
     // holds a write of.
     if (chance(10)) begin
@@ -555,6 +561,8 @@ module tb #(
       m_expected = t_kill_tag;
       move_head();
     end
+    evolve_slots();
+    head_next = TAG_W'(m_head);
   endtask
 
   // MAIN LOOP
@@ -572,6 +580,7 @@ module tb #(
     t_kill = 1'b0;
     t_kill_tag = 0;
     foreach (t_count[b]) t_count[b] = 0;
+    head_next = '0;
     drive();
     repeat (3) @(posedge clk);
     @(negedge clk);

@@ -43,12 +43,12 @@ dvr_chain   1                         slot flags, age, read and load checks,
 dvr_slots   1 in dvr_chain            issue checks, destination and operand
                                       registers of the eight slots
 dvr_body    5 in dvr_slots            one operand's EMUL, checks and body range
-dvr_wrport  NW in dvr_chain           write port stage: three entries, their
+dvr_wrport  NW in dvr_chain           write port stage: four entries, their
                                       checks, the offer to the bank queues,
                                       refusals, acceptance pulses
 dvr_map     in dvr_chain, dvr_slots,  (register, group) to (word, bank, row)
             dvr_wrport
-dvr_hazard  3 in each dvr_wrport,     one word against every older slot: open
+dvr_hazard  4 in each dvr_wrport,     one word against every older slot: open
             9 in dvr_tbflag           destination groups and readers ahead
 dvr_ready   1 in dvr_chain            next-cycle RAW readiness of every read
                                       operand
@@ -143,14 +143,15 @@ so the read sees it.
 Write path
 ----------
 
-Each write port has a stage of three entries (``dvr_wrport``): two in a
+Each write port has a stage of four entries (``dvr_wrport``): three in a
 pool and one kept for the oldest instruction with an open destination group.
 ``s_wr_ready`` is high when a pool entry is free, or when the kept entry is
 free and the offered tag equals ``m_wr_oldest_tag``, so the ready is a flop
 and one tag compare. A write of the oldest open tag goes to the kept entry
-when that is free, and any other write to the lower free pool entry. An entry
-freed in a cycle shows in the ready of the next, and two pool entries carry
-one write per cycle.
+when that is free, and any other write to the lowest free pool entry. An
+entry freed in a cycle shows in the ready of the next. A write holds its
+entry for the cycle of its check and the cycle of its offer, so three pool
+entries carry one write per cycle.
 
 At the handshake the stage maps the write to its word, bank and row, forms
 its byte enables from the element enables and the body range at the
@@ -161,18 +162,38 @@ flops: the slot still in flight, the group not closed, and WAW and WAR
 against older slots in a ``dvr_hazard`` of its own. No entry is checked while
 a rollback holds the writes, nor one whose tag the restore drain holds.
 
-The stage offers one clear entry per cycle, the oldest instruction's first
-and then the earliest arrival. Writes of one tag and group pass the same
-checks in every cycle, so this order alone keeps them in arrival order. The
-offer's fields are a one-hot select of entry flops. ``dvr_wrbuf`` accepts,
-per bank, the lowest-rank offer among the write ports and the transfer
-buffer's nominee for that bank, when the bank queue has room. The accept
-frees the entry, closes the group, sets the touched bit and feeds the RAW
-readiness of the next cycle, and ``m_wr_accept`` follows with the tag and
-group from flops in the next cycle. The queue's room is not among the
-stage's checks, since it is kept in ``dvr_wrbuf``, so a clear write whose
-queue is full is offered and loses its pick, and the port's other entries
-wait behind it until the queue drains.
+The stage offers one write per cycle, and the offer is a set of flops
+(``offer_*_reg``) picked in the cycle before. The pick takes the entries
+that are clear in this cycle's checks and are neither killed nor refused,
+the oldest instruction's first and then the earliest arrival. Hazards
+against older slots only clear, so an entry clear in one cycle is still
+clear in the next. Writes of one tag and group pass the same checks, so this
+order alone keeps them in arrival order. Two picks are made, one that keeps
+the current offer among the candidates and one without it, and this cycle's
+accept selects between them at the offer flops. When the current offer
+closes its group and is accepted, the later writes of that group are left
+out, because they are refused in the next cycle.
+
+An entry is a candidate only when its bank queue had at most two writes in
+this cycle, by lane 0's ``wq_count``, which comes from the queue's count
+flops. One write per bank can enter in the same cycle, so the queue then
+still has a free entry when the offer is made. A write whose queue is full
+waits without holding the offer, and the port's writes to other banks pass
+it. ``dvr_wrbuf`` accepts, per bank, the lowest-rank offer among the write
+ports and the transfer buffer's nominee for that bank, and it keeps its own
+room check. The accept frees the entry, closes the group, sets the touched
+bit and feeds the RAW readiness of the next cycle, and ``m_wr_accept``
+follows with the tag and group from flops in the next cycle.
+
+Because the check and the offer take a cycle each, a write is accepted two
+cycles after its handshake at the earliest. ``wr_age`` is loaded with the
+offer from the scoreboard's ``head_next``, so it is the offered tag's rank
+in the cycle of the offer. ``wr_req`` is the offer flop withdrawn in a cycle
+where a rollback holds the writes or the restore drain holds the offered
+tag, a few gates after flops (see Paths that do not start at a flop). The
+offered entry is never refused while it is offered, so that it cannot leave
+twice. It could only be found in error there when another source closed its
+group, which the protocol forbids.
 
 One refused entry leaves per cycle, the earliest to arrive, and its code and
 tag reach error source 4 + p in the next cycle, two cycles after the
@@ -644,6 +665,8 @@ wr_be                 out   NW x DBYTES        byte enables of the whole group
 wr_data               out   NW x DLEN
 wr_save               out   NW                 the write needs a save
 wr_accept             in    NW                 lane 0's accepts of wr_req
+wq_count              in    BANKS x 3          lane 0's bank queue fill, from
+                                               flops
 m_wr_oldest_valid     out   1                  top's port, from a flop
 m_wr_oldest_tag       out   3                  top's port, from a flop
 m_wr_accept           out   NW                 top's port, from a flop
@@ -781,6 +804,7 @@ port                  dir   width              meaning
 valid                 in    8                  slots in flight
 older                 in    8 x 8              row t: slots older than tag t
 rank                  in    8 x 3              age rank of every tag
+head_next             in    3                  oldest tag of the next cycle
 vd_*                  in    8 x field          destination fields of the slots
 closed                in    8 x NGRP           closed groups of the slots
 op_war                in    32                 operands that hold younger writers
@@ -791,12 +815,15 @@ oldest_tag            in    3                  from flops
 kill_free             in    8                  slots freed by this cycle's kill
 write_hold            in    1                  rollback holds the writes
 drain_hold            in    8                  tags held by the restore drain
-wr_req                out   1                  an entry is offered
-wr_tag, wr_group,     out   field              the offered write, a select of
-wr_last, wr_word,                              entry flops
+wq_count              in    BANKS x 3          lane 0's bank queue fill, from
+                                               flops
+wr_req                out   1                  a write is offered, from a flop
+                                               and the holds
+wr_tag, wr_group,     out   field              the offered write, from flops
+wr_last, wr_word,
 wr_bank, wr_row,
 wr_be, wr_data
-wr_age                out   3                  age rank of its tag
+wr_age                out   3                  age rank of its tag, from a flop
 wr_accept             in    1                  lane 0 took the offer
 wr_drop               out   1                  an entry is refused, of a tag not
                                                killed in this cycle
@@ -896,6 +923,8 @@ wr_age                in    NW x 3
 wr_be                 in    NW x 8           this lane's byte enables
 wr_data               in    NW x 64          this lane's data
 wr_accept             out   NW
+wq_count              out   BANKS x 3        writes in each bank queue, from
+                                             flops
 ld_push               in    1                from dvr_chain
 ld_tag                in    3
 ld_group              in    GRP_W

@@ -258,21 +258,26 @@ Bit k of the element enables enables element k of the group at the
 destination EEW. Only the low DLEN / EEW bits are used, and for an EEW 1
 destination bit k enables byte k.
 
-Each write port has a port stage of three entries: two in a pool and one
+Each write port has a port stage of four entries: three in a pool and one
 kept for the oldest instruction with an open destination group, which
 ``m_wr_oldest_tag`` shows when ``m_wr_oldest_valid`` is high. Both outputs
 come from flops. ``s_wr_ready[p]`` is high, out of reset, when a pool entry of
 port p is free, or when the kept entry is free and ``s_wr_tag[p]`` equals
 ``m_wr_oldest_tag`` with ``m_wr_oldest_valid`` high. It depends on the request
 only through that one tag compare. An entry freed in a cycle shows in the
-ready of the next, so two pool entries sustain one write per cycle per port.
+ready of the next, so three pool entries sustain one write per cycle per
+port.
 
-A write in a port stage is checked every cycle for its errors, its hazards
-and the room of its bank's write queue, and it is accepted when it enters
-that queue, one cycle after its handshake at the earliest. At most one write
-of a port enters a queue per cycle, the oldest instruction's first, and a
-write never passes an earlier write of the same (tag, group) in its stage. A
-write in a port stage is visible to no read and closes nothing.
+A write in a port stage is checked every cycle for its errors and its
+hazards, and it is accepted when it enters its bank's write queue, two
+cycles after its handshake at the earliest. At most one write of a port
+enters a queue per cycle, the oldest instruction's first, and a write never
+passes an earlier write of the same (tag, group) in its stage. A write in a
+port stage is visible to no read and closes nothing.
+
+Each bank write queue holds four writes in every lane. A write whose queue
+is full waits in its stage and holds back none of the port's writes to
+other banks, which are accepted while it waits.
 
 ``m_wr_accept[p]`` pulses in the cycle after a write of port p entered a bank
 queue, with its tag and group, and ``m_ld_accept`` in the cycle after one or

@@ -173,6 +173,8 @@ wrport_stream         one write per cycle on every write port over a stream
 wrport_errors         every write error on every write port, one behind a
                       held write, and reads refused with ERR_ORDER and
                       ERR_RANGE
+wrport_queue_room     writes to other banks accepted while a write to a
+                      full bank queue waits in the same port stage
 ====================  ======================================================
 
 Every test that takes a rollback prints a ``PERF rollback`` line with the
@@ -243,10 +245,10 @@ cycles after the handshake. A write of a killed tag leaves the copy in the
 kill cycle and must be neither accepted nor reported.
 
 ``s_wr_ready`` is checked against the entries the copy holds, counting a
-refused write as held in the cycle of its report. With fewer than two held,
-or fewer than three and the offer's tag on ``m_wr_oldest_tag``, it must be
-high. With three held it must be low, and with two held it must be low for
-another tag when neither held write has the oldest tag, no held write can be
+refused write as held in the cycle of its report. With fewer than three held,
+or fewer than four and the offer's tag on ``m_wr_oldest_tag``, it must be
+high. With four held it must be low, and with three held it must be low for
+another tag when no held write has the oldest tag, no held write can be
 refused and the oldest tag has not changed for two cycles. ``m_wr_oldest_tag``
 must never name an instruction younger than one whose destination has been
 open for the last four cycles, and must name one that was open within the
@@ -270,7 +272,21 @@ and for the fault. ``wrport_stream`` writes group J of v0, v8, v16 and v24 at
 LMUL 8 from ports 0 to 3 in step. These groups lie in distinct banks at every
 build it runs, which the test checks first, and the writers are not
 speculative, so no save takes a bank. Each port must take a write and pulse
-``m_wr_accept`` in every cycle from its first to its last.
+``m_wr_accept`` in every cycle from its first to its last, and the first
+pulse must come three cycles after the first handshake or later.
+
+``wrport_queue_room`` fills one bank queue by the read priority of the
+specification. An older reader's cross-lane windows alternate between two
+groups of v8 in bank b, so the port reads bank b in every cycle, and a
+cross-lane read wins its bank ahead of the undo log's save. A speculative
+writer W, held uncommitted, then makes five writes of v16 to bank b on port
+p (at small a partial write comes first, because v16 has only four groups
+there). W's first write to bank b needs a save that is never granted, so at
+most four of the five fit in the queue and one must wait in the stage. Twelve writes of W to other banks
+follow on the same port, and each must be accepted before the windows end,
+while a bank-b write is still in the stage. The test fails when no bank-b
+write waited, since the queue then never filled. It runs a round per port
+and bank at small, large and lane1.
 
 A refused read of ERR_NOTAG or ERR_OPERAND must be granted in its first
 cycle. One of ERR_RANGE or ERR_ORDER waits as a read of its operand's next

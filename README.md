@@ -52,11 +52,14 @@ Release 1.0 contains every feature below, built and tested:
   cycles after grant. The read grant holds only an operand select of flops,
   the bank, the RAW flag and the per-bank priority. A read with a wrong group
   is granted as a read of its operand's next group and refused afterwards.
-- A port stage at every write port (`dvr_wrport`): two pool entries and one
-  kept for the oldest instruction with open destination groups, ready from
-  flops, one write per cycle per port, every check from flops, and
-  acceptance when the write enters its bank queue, shown by a pulse with its
-  tag and group. Write errors are reported from the stage.
+- A port stage at every write port (`dvr_wrport`): three pool entries and
+  one kept for the oldest instruction with open destination groups, ready
+  from flops, one write per cycle per port, every check from flops, an
+  offer from flops that only goes to a bank queue with room, and acceptance
+  when the write enters its bank queue, two cycles after the handshake at
+  the earliest, shown by a pulse with its tag and group. A write to a full
+  queue holds back none of the port's writes to other banks. Write errors
+  are reported from the stage.
 - Per-bank write queues, byte enables under mask, tail and vstart (agnostic
   treated as undisturbed), and a load transfer buffer of eight groups whose
   returns leave as their hazards clear, one per bank per cycle. The oldest
@@ -184,7 +187,7 @@ for older open instructions that never use the load port. A change that
 keeps entries only for instructions that have returned a group gained 1.2
 and 1.6 points at two seeds and was reviewed and not taken
 (`doc/design_review.rst`, keep-rule trial). Before this release the figure
-was 85.6%. The port stages move a write's acceptance one cycle past its
+was 85.6%. The port stages move a write's acceptance two cycles past its
 handshake, which the accumulator's RAW now waits for.
 
 ### Synthesis and timing
@@ -354,9 +357,6 @@ Each line is a missed target, a check that is not met, or a test listed in
   after three cycles, and reads and saves of a pending row wait.
 - A cross-lane operand at a fractional EMUL holds younger writers of its
   whole register, not only of its group.
-- The write port stage does not see its bank queue's room, so a write whose
-  queue is full is offered and holds its port's offer until the queue
-  drains.
 - The Murphi pipeline model was cut into two parts to stay inside five
   minutes, and what each leaves out is in `doc/verification.rst`.
 - The ISA simulator comparison runs at VLEN 256 and 128 only.

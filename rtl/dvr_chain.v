@@ -316,7 +316,6 @@ module dvr_chain #(
   reg [NSLOT-1:0] spec_reg;
   reg [TAG_W-1:0] expected_reg;
   reg [TAG_W-1:0] head_reg;
-  reg [TAG_W-1:0] head_next;  // also read by the write port stages
 
   // KILL AND ROLLBACK
   wire kill_take;  // accepted kill or fault
@@ -628,6 +627,27 @@ module dvr_chain #(
   assign m_wr_oldest_tag = oldest_tag_reg;
 
   // WRITE PORT STAGES
+  // The offered write's age is loaded with the offer from the oldest slot
+  // that does not retire. An issue adds a younger slot and a kill frees the
+  // offered tag or younger ones only, so neither moves the head past a tag
+  // that stays in flight, and the age stays off the issue and kill inputs.
+  reg [TAG_W-1:0] stage_head_next;
+
+  always @* begin : p_stage_head
+    integer i;
+    reg [TAG_W-1:0] probe;
+    reg found;
+    stage_head_next = head_reg;
+    found = 1'b0;
+    for (i = 0; i < NSLOT; i = i + 1) begin
+      probe = head_reg + i[TAG_W-1:0];
+      if (!found && valid_reg[probe] && !retire[probe]) begin
+        stage_head_next = probe;
+        found = 1'b1;
+      end
+    end
+  end
+
   wire [NW*WORD_W-1:0] wr_word;
   wire [NW-1:0] wr_last;
   wire [NW-1:0] wr_drop;
@@ -658,7 +678,7 @@ module dvr_chain #(
           .valid(valid_reg),
           .older(older),
           .rank(rank),
-          .head_next(head_next),
+          .head_next(stage_head_next),
           .vd_en(vd_en_reg),
           .vd_base(vd_base_reg),
           .vd_eew(vd_eew_reg),
@@ -1000,6 +1020,7 @@ module dvr_chain #(
   reg [NSLOT-1:0] committed_next;
   reg [NSLOT-1:0] spec_next;
   reg [TAG_W-1:0] expected_next;
+  reg [TAG_W-1:0] head_next;
 
   always @* begin : p_next
     valid_next = valid_reg & ~retire;

@@ -187,8 +187,11 @@ follows with the tag and group from flops in the next cycle.
 
 Because the check and the offer take a cycle each, a write is accepted two
 cycles after its handshake at the earliest. ``wr_age`` is loaded with the
-offer from the scoreboard's ``head_next``, so it is the offered tag's rank
-in the cycle of the offer. ``wr_req`` is the offer flop withdrawn in a cycle
+offer, as the offered tag less the oldest slot that does not retire in this
+cycle. An issue only adds a younger slot, and a kill frees the offered tag
+or younger slots only, so for a tag that stays in flight this is its rank
+in the cycle of the offer, and the age stays off the issue and kill
+inputs. ``wr_req`` is the offer flop withdrawn in a cycle
 where a rollback holds the writes or the restore drain holds the offered
 tag, a few gates after flops (see Paths that do not start at a flop). The
 offered entry is never refused while it is offered, so that it cannot leave
@@ -256,6 +259,51 @@ block into the bank pick through one 3-bit subtract.
 
 Each bank queue holds four entries. Its head writes the bank every cycle it is
 not empty, unless it waits for its save or a restore takes the bank.
+
+Paths that do not start at a flop
+---------------------------------
+
+Every signal between the scoreboard, the port stages, the lanes' write
+buffers, arbiters and undo logs and the cross-lane port leaves a flop,
+except the ones below. Each row gives the flops that launch the path, the
+flops that capture it, and the share of the 2,604 ps period that the logic
+between them may use on the named stretch. The flat synthesis (``make synth
+SYNTH_KEEP=``) must meet every row.
+
+=============  ===========================  ===========================  ====================
+signal         launched at                  captured at                  share of the period
+=============  ===========================  ===========================  ====================
+``wr_req``     ``offer_valid_reg``, the     the bank pick of every       10% from the flops to
+(port stage    rollback window flops of     lane, then the flops that    the stage output
+to lanes)      ``dvr_spec`` and             ``wr_accept`` reaches
+               ``drain_hold_reg``
+``wr_accept``  the offer flops of every     the RAW readiness flops      55% to the scoreboard,
+(lane 0 to     port stage, lane 0's queue   (``op_ready_reg``), the      45% after it
+scoreboard)    count and transfer buffer    stages' entry, offer and
+               flops                        acceptance flops,
+                                            ``closed_reg``,
+                                            ``touched_reg``
+=============  ===========================  ===========================  ====================
+
+``wr_req`` withdraws the offer flop in a rollback window or while the
+restore drain holds the offered tag. Both holds change with a kill or the
+drain's end, which the stage does not see a cycle ahead, so the gate stays.
+``wr_accept`` is the bank pick itself, so it cannot come from a flop
+without moving the acceptance and the dependent read a cycle later, against
+the chaining rule. The accept enters the readiness check only at its last
+AND-OR and the offer flops at a 2:1 select.
+
+We timed the rows on the netlist of the flat synthesis of the large build
+(``make synth SYNTH_KEEP=``) with path queries between the named flops:
+
+- The worst path from a port stage's flops to the RAW readiness flops
+  arrives at 1,917 ps, with 626.5 ps of slack. The accept reaches the
+  stages' acceptance flops at 1,182 ps, 45% of the period, and the
+  readiness check after it takes 735 ps (28%). The ``wr_accept`` row holds.
+- The worst path from the rollback window flops of ``dvr_spec`` to the
+  readiness flops misses by 3.3 ps. The flat netlist does not show whether
+  it passes ``wr_req`` or the transfer buffer's ``tb_clear``, which takes
+  the same hold, so the ``wr_req`` row is not confirmed yet.
 
 Speculation
 -----------
@@ -804,7 +852,8 @@ port                  dir   width              meaning
 valid                 in    8                  slots in flight
 older                 in    8 x 8              row t: slots older than tag t
 rank                  in    8 x 3              age rank of every tag
-head_next             in    3                  oldest tag of the next cycle
+head_next             in    3                  oldest slot that does not retire
+                                               in this cycle
 vd_*                  in    8 x field          destination fields of the slots
 closed                in    8 x NGRP           closed groups of the slots
 op_war                in    32                 operands that hold younger writers

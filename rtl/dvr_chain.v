@@ -93,6 +93,7 @@ module dvr_chain #(
     wr_be,
     wr_data,
     wr_accept,
+    wq_count,
     m_wr_oldest_valid,
     m_wr_oldest_tag,
     m_wr_accept,
@@ -156,6 +157,7 @@ module dvr_chain #(
   localparam [GRP_W-1:0] GRP_TWO = 2;
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
+  localparam integer QCNT_W = $clog2(WQ_DEPTH + 1);
 
   // CLOCK AND RESET
   input clk;
@@ -251,6 +253,7 @@ module dvr_chain #(
   output [NW*DBYTES-1:0] wr_be;
   output [NW*DLEN-1:0] wr_data;
   input [NW-1:0] wr_accept;
+  input [BANKS*QCNT_W-1:0] wq_count;  // lane 0's queue fill, from flops
 
   // WRITE STATUS
   output m_wr_oldest_valid;
@@ -640,6 +643,27 @@ module dvr_chain #(
   assign m_wr_oldest_tag = oldest_tag_reg;
 
   // WRITE PORT STAGES
+  // The offered write's age is loaded with the offer from the oldest slot
+  // that does not retire. An issue adds a younger slot and a kill frees the
+  // offered tag or younger ones only, so neither moves the head past a tag
+  // that stays in flight, and the age stays off the issue and kill inputs.
+  reg [TAG_W-1:0] stage_head_next;
+
+  always @* begin : p_stage_head
+    integer i;
+    reg [TAG_W-1:0] probe;
+    reg found;
+    stage_head_next = head_reg;
+    found = 1'b0;
+    for (i = 0; i < NSLOT; i = i + 1) begin
+      probe = head_reg + i[TAG_W-1:0];
+      if (!found && valid_reg[probe] && !retire[probe]) begin
+        stage_head_next = probe;
+        found = 1'b1;
+      end
+    end
+  end
+
   wire [NW*WORD_W-1:0] wr_word;
   wire [NW-1:0] wr_last;
   wire [NW-1:0] wr_drop;
@@ -670,6 +694,7 @@ module dvr_chain #(
           .valid(valid_reg),
           .older(older),
           .rank(rank),
+          .head_next(stage_head_next),
           .vd_en(vd_en_reg),
           .vd_base(vd_base_reg),
           .vd_eew(vd_eew_reg),
@@ -688,6 +713,7 @@ module dvr_chain #(
           .kill_free(kill_free),
           .write_hold(write_hold),
           .drain_hold(drain_hold),
+          .wq_count(wq_count),
           .wr_req(wr_req[gp]),
           .wr_tag(wr_tag[gp*TAG_W+:TAG_W]),
           .wr_group(wr_group[gp*GRP_W+:GRP_W]),

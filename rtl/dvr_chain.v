@@ -56,6 +56,7 @@ module dvr_chain #(
     rd_bank,
     rd_row,
     rd_age,
+    rd_share,
     rd_grant,
     xl_tag,
     xl_opnd,
@@ -68,7 +69,6 @@ module dvr_chain #(
     lk_eew,
     lk_emul,
     lk_frac,
-    lk_age,
     raw_tag,
     raw_word,
     raw_ok,
@@ -205,6 +205,7 @@ module dvr_chain #(
   output [NR*BANK_W-1:0] rd_bank;
   output [NR*ROW_W-1:0] rd_row;
   output [NR*TAG_W-1:0] rd_age;
+  output [NR*NR-1:0] rd_share;  // bit q of row p: port q reads p's word for another operand
   input [NR-1:0] rd_grant;
 
   // CROSS-LANE LOOKUP, RAW AND RELEASE
@@ -219,7 +220,6 @@ module dvr_chain #(
   output [2:0] lk_eew;
   output [EMUL_W-1:0] lk_emul;
   output [FRAC_W-1:0] lk_frac;
-  output [TAG_W-1:0] lk_age;
   input [TAG_W-1:0] raw_tag;
   input [XL_REQS*WORD_W-1:0] raw_word;
   output [XL_REQS-1:0] raw_ok;
@@ -427,11 +427,24 @@ module dvr_chain #(
   // another group than the operand's next one is arbitrated as a read of
   // that group, so the range and order compares stay off the grant, and it
   // is refused once granted. An operand read to its end waits on nothing.
+  // The flags that decide a request are gathered per operand from flops,
+  // so each port selects one bit of them.
   wire [NR-1:0] rd_take = rd_grant & rd_req & ~rd_late;
   wire [NR*WORD_W-1:0] rd_after_word;
   wire [NR*BANK_W-1:0] rd_after_bank;
   wire [NR*ROW_W-1:0] rd_after_row;
   wire [NR*NOPS-1:0] rd_take_op;  // port p: one-hot operand granted
+  wire [NR*OPS_W-1:0] rd_op;
+  reg [NOPS-1:0] op_known;  // slot in flight and operand declared
+  reg [NOPS-1:0] op_go;  // and its next group eligible
+
+  always @* begin : p_op_flags
+    integer i;
+    for (i = 0; i < NOPS; i = i + 1) begin
+      op_known[i] = valid_reg[i/NOPND] & op_en_reg[i];
+      op_go[i] = op_known[i] & (op_ready_reg[i] | op_end_reg[i]) & ~drain_hold[i/NOPND];
+    end
+  end
 
   generate
     for (gp = 0; gp < NR; gp = gp + 1) begin : g_rd
@@ -442,7 +455,6 @@ module dvr_chain #(
       wire [PTR_W-1:0] lo = op_lo_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
-      wire ready = (op_ready_reg[op] | op_end_reg[op]) & ~drain_hold[tag];
       reg [ERR_W-1:0] code;
       reg [ERR_W-1:0] late_code;
 
@@ -482,11 +494,13 @@ module dvr_chain #(
       );
 
       wire lookup = rst_n & rd_valid[gp];
+      wire known = op_known[op];
 
-      assign rd_req[gp] = lookup & (code == ERR_NONE) & ready;
-      assign rd_hazard[gp] = lookup & (code == ERR_NONE) & ~ready;
-      assign rd_drop[gp] = lookup & (code != ERR_NONE);
-      assign rd_late[gp] = lookup & (code == ERR_NONE) & (late_code != ERR_NONE);
+      assign rd_op[gp*OPS_W+:OPS_W] = op;
+      assign rd_req[gp] = lookup & op_go[op];
+      assign rd_hazard[gp] = lookup & known & ~op_go[op];
+      assign rd_drop[gp] = lookup & ~known;
+      assign rd_late[gp] = lookup & known & (late_code != ERR_NONE);
       assign rd_err_code[gp*ERR_W+:ERR_W] = rd_drop[gp] ? code : rd_late[gp] ? late_code : ERR_NONE;
       assign rd_bank[gp*BANK_W+:BANK_W] = op_bank_reg[op*BANK_W+:BANK_W];
       assign rd_row[gp*ROW_W+:ROW_W] = op_row_reg[op*ROW_W+:ROW_W];
@@ -494,6 +508,35 @@ module dvr_chain #(
       assign rd_take_op[gp*NOPS+:NOPS] = {{(NOPS - 1) {1'b0}}, rd_take[gp]} << op;
     end
   endgenerate
+
+  // SHARED WORDS
+  // Ports that read one bank word for different operands can take one bank
+  // read. A request whose operand a lower port also reads shares nothing,
+  // so of two reads of one operand only the lower port can be granted and
+  // the other is refused with ERR_ORDER once the pointer has moved.
+  reg [NR-1:0] rd_twin;
+  reg [NR*NR-1:0] rd_share;
+
+  always @* begin : p_rd_share
+    integer p;
+    integer q;
+    for (p = 0; p < NR; p = p + 1) begin
+      rd_twin[p] = 1'b0;
+      for (q = 0; q < p; q = q + 1) begin
+        if (rd_valid[q] && rd_op[q*OPS_W+:OPS_W] == rd_op[p*OPS_W+:OPS_W]) begin
+          rd_twin[p] = 1'b1;
+        end
+      end
+    end
+    for (p = 0; p < NR; p = p + 1) begin
+      for (q = 0; q < NR; q = q + 1) begin
+        rd_share[p*NR+q] = (q != p) && !rd_twin[p] && !rd_twin[q] &&
+            rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W] &&
+            rd_row[p*ROW_W+:ROW_W] == rd_row[q*ROW_W+:ROW_W] &&
+            rd_op[p*OPS_W+:OPS_W] != rd_op[q*OPS_W+:OPS_W];
+      end
+    end
+  end
 
   // CROSS-LANE LOOKUP
   wire [OPS_W-1:0] xl_op = {xl_tag, xl_opnd};
@@ -512,7 +555,6 @@ module dvr_chain #(
   assign lk_eew = op_eew_reg[xl_op*3+:3];
   assign lk_emul = op_emul_reg[xl_op*EMUL_W+:EMUL_W];
   assign lk_frac = op_frac_reg[xl_op*FRAC_W+:FRAC_W];
-  assign lk_age = rank[xl_tag*TAG_W+:TAG_W];
 
   // Every group of a cross-lane operand's register group clear of RAW, a
   // cycle ahead from the next slot contents. Both register groups are

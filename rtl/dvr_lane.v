@@ -17,6 +17,7 @@ module dvr_lane #(
     rd_bank,
     rd_row,
     rd_age,
+    rd_share,
     rd_grant,
     resp_valid,
     resp_data,
@@ -25,7 +26,6 @@ module dvr_lane #(
     xl_req,
     xl_bank,
     xl_row,
-    xl_age,
     xl_grant,
     xl_rd_data,
     wr_req,
@@ -94,6 +94,7 @@ module dvr_lane #(
   input wire [NR*BANK_W-1:0] rd_bank;
   input wire [NR*ROW_W-1:0] rd_row;
   input wire [NR*TAG_W-1:0] rd_age;
+  input wire [NR*NR-1:0] rd_share;
   output wire [NR-1:0] rd_grant;
   output wire [NR-1:0] resp_valid;
   output wire [NR*LANE_BITS-1:0] resp_data;
@@ -104,7 +105,6 @@ module dvr_lane #(
   input wire [XL_REQS-1:0] xl_req;
   input wire [XL_REQS*BANK_W-1:0] xl_bank;
   input wire [XL_REQS*ROW_W-1:0] xl_row;
-  input wire [TAG_W-1:0] xl_age;
   output wire [XL_REQS-1:0] xl_grant;
   output wire [XL_REQS*LANE_BITS-1:0] xl_rd_data;
 
@@ -249,11 +249,11 @@ module dvr_lane #(
       .rd_bank(rd_bank),
       .rd_row(rd_row),
       .rd_age(rd_age),
+      .rd_share(rd_share),
       .rd_grant(rd_grant),
       .xl_req(xl_req),
       .xl_bank(xl_bank),
       .xl_row(xl_row),
-      .xl_age(xl_age),
       .xl_grant(xl_grant),
       .xl_rd_data(xl_rd_data),
       .save_req(save_pick),

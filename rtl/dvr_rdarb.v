@@ -20,11 +20,11 @@ module dvr_rdarb #(
     rd_bank,
     rd_row,
     rd_age,
+    rd_share,
     rd_grant,
     xl_req,
     xl_bank,
     xl_row,
-    xl_age,
     xl_grant,
     xl_rd_data,
     save_req,
@@ -48,11 +48,9 @@ module dvr_rdarb #(
 
   localparam integer WORD_BITS = 8 * LANE_BYTES;
   localparam integer NREQ = NR + XL_REQS;  // ports, then the cross-lane requesters
-  localparam integer REQ_W = $clog2(NREQ);
   localparam integer WAIT_W = $clog2(NR + NREQ - 1);  // room for a wait of NR + NREQ - 2
   localparam [WAIT_W-1:0] WAIT_MAX = {WAIT_W{1'b1}};
   localparam [WAIT_W-1:0] WAIT_URGENT = NR[WAIT_W-1:0];
-  localparam integer KEY_W = WAIT_W + TAG_W;
 
   // PORTS
   input clk;
@@ -64,12 +62,12 @@ module dvr_rdarb #(
   input [NR*BANK_W-1:0] rd_bank;
   input [NR*ROW_W-1:0] rd_row;
   input [NR*TAG_W-1:0] rd_age;
+  input [NR*NR-1:0] rd_share;  // bit q of row p: port q reads p's word for another operand
   output [NR-1:0] rd_grant;
 
   input [XL_REQS-1:0] xl_req;
   input [XL_REQS*BANK_W-1:0] xl_bank;
   input [XL_REQS*ROW_W-1:0] xl_row;
-  input [TAG_W-1:0] xl_age;
   output [XL_REQS-1:0] xl_grant;
   output [XL_REQS*WORD_BITS-1:0] xl_rd_data;
 
@@ -97,7 +95,6 @@ module dvr_rdarb #(
   wire [NREQ-1:0] req_valid = {xl_req, rd_req};
   wire [NREQ*BANK_W-1:0] req_bank = {xl_bank, rd_bank};
   wire [NREQ*ROW_W-1:0] req_row = {xl_row, rd_row};
-  wire [NREQ*TAG_W-1:0] req_age = {{XL_REQS{xl_age}}, rd_age};
 
   // WAIT COUNTERS
   // A request that has turned urgent loses only to urgent requests that
@@ -114,105 +111,125 @@ module dvr_rdarb #(
   reg [NREQ*WAIT_W-1:0] wait_reg;
   reg [NREQ*WAIT_W-1:0] wait_next;
 
-  // PRIORITY KEYS
-  // An urgent request ranks by its wait, and a waiting but not yet urgent
-  // request ranks as if it had not waited, so the age decides among those.
-  reg [NREQ-1:0] req_urgent;
-  reg [NREQ*KEY_W-1:0] req_key;
+  // WAIT RANKS
+  // The waits come from flops, so the order they give between two ports is
+  // settled before the requests arrive and only the age compare is left
+  // on the grant path. Bit q of row p: port q ranks above p by its wait
+  // (wait_over), or the waits leave the two to their ages (wait_even). An
+  // urgent request ranks by its wait, and a waiting but not yet urgent one
+  // as if it had not waited.
+  reg [NR-1:0] urgent;
+  reg [NR*NR-1:0] wait_over;
+  reg [NR*NR-1:0] wait_even;
 
-  always @* begin : key_build
+  always @* begin : wait_rank
     integer p;
-    for (p = 0; p < NREQ; p = p + 1) begin
-      req_urgent[p] = wait_reg[p*WAIT_W+:WAIT_W] >= WAIT_URGENT;
-      req_key[p*KEY_W+:KEY_W] = {
-        req_urgent[p] ? wait_reg[p*WAIT_W+:WAIT_W] : {WAIT_W{1'b0}}, ~req_age[p*TAG_W+:TAG_W]
-      };
+    integer q;
+    for (p = 0; p < NR; p = p + 1) begin
+      urgent[p] = wait_reg[p*WAIT_W+:WAIT_W] >= WAIT_URGENT;
     end
-  end
-
-  // SAVE KEYS
-  // A save ranks as a port request that has not waited and comes after
-  // every port, so it loses every tie and never beats an urgent request.
-  reg [BANKS*KEY_W-1:0] save_key;
-
-  always @* begin : save_key_build
-    integer c;
-    for (c = 0; c < BANKS; c = c + 1) begin
-      save_key[c*KEY_W+:KEY_W] = {{WAIT_W{1'b0}}, ~save_age[c*TAG_W+:TAG_W]};
+    for (p = 0; p < NR; p = p + 1) begin
+      for (q = 0; q < NR; q = q + 1) begin
+        wait_over[p*NR+q] = urgent[q] &&
+            (!urgent[p] || wait_reg[q*WAIT_W+:WAIT_W] > wait_reg[p*WAIT_W+:WAIT_W]);
+        wait_even[p*NR+q] = (urgent[q] == urgent[p]) &&
+            (!urgent[q] || wait_reg[q*WAIT_W+:WAIT_W] == wait_reg[p*WAIT_W+:WAIT_W]);
+      end
     end
   end
 
   // ARBITRATION
   // Bit q of row p is set when requester q wins over p on p's bank. The
-  // cross-lane requests come first, since the two never name one bank, and
-  // the key with the requester number as last tiebreak orders the ports, so
-  // every bank keeps exactly one winner.
+  // cross-lane requests come first, since the two never name one bank.
+  // Among ports the wait rank, then the age and then the port number
+  // decide, so every bank keeps exactly one winner. A save ranks as a port
+  // that has not waited and comes after every port, so it loses every tie
+  // and never beats an urgent request.
   reg [NREQ*NREQ-1:0] req_beaten;
-  reg [NREQ-1:0] req_saved;  // a save of the request's bank wins over it
+  reg [NR-1:0] port_saved;  // a save of the port's bank wins over it
   reg [NREQ-1:0] req_win;
+  reg [BANKS-1:0] save_open;  // no cross-lane request names the bank
   reg [BANKS-1:0] save_beaten;
-  reg [BANKS-1:0] save_blocked;  // a cross-lane request names the bank
 
   always @* begin : arbitrate
     integer p;
     integer q;
     integer c;
+    reg [TAG_W-1:0] age_p;
+    reg [TAG_W-1:0] age_q;
+    reg same_bank;
+    reg age_first;
     for (c = 0; c < BANKS; c = c + 1) begin
-      save_blocked[c] = 1'b0;
+      save_open[c] = 1'b1;
       for (q = NR; q < NREQ; q = q + 1) begin
         if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0]) begin
-          save_blocked[c] = 1'b1;
+          save_open[c] = 1'b0;
+        end
+      end
+    end
+
+    req_beaten = {NREQ * NREQ{1'b0}};
+    for (p = 0; p < NR; p = p + 1) begin
+      age_p = rd_age[p*TAG_W+:TAG_W];
+      for (q = 0; q < NREQ; q = q + 1) begin
+        same_bank = req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W];
+        if (q >= NR) begin
+          req_beaten[p*NREQ+q] = req_valid[q] && same_bank;
+        end else if (q != p) begin
+          age_q = rd_age[q*TAG_W+:TAG_W];
+          age_first = (q < p) ? age_q <= age_p : age_q < age_p;
+          req_beaten[p*NREQ+q] = req_valid[q] && same_bank &&
+              (wait_over[p*NR+q] || (wait_even[p*NR+q] && age_first));
+        end
+      end
+
+      port_saved[p] = 1'b0;
+      for (c = 0; c < BANKS; c = c + 1) begin
+        if (save_req[c] && save_open[c] && req_bank[p*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
+            !urgent[p] && save_age[c*TAG_W+:TAG_W] < age_p) begin
+          port_saved[p] = 1'b1;
         end
       end
     end
 
     for (p = 0; p < NREQ; p = p + 1) begin
-      for (q = 0; q < NREQ; q = q + 1) begin
-        if (q == p) begin
-          req_beaten[p*NREQ+q] = 1'b0;
-        end else if (q >= NR || p >= NR) begin
-          req_beaten[p*NREQ+q] = p < NR && req_valid[q] &&
-              req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W];
-        end else if (q < p) begin
-          req_beaten[p*NREQ+q] = req_valid[q] &&
-              req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W] &&
-              req_key[q*KEY_W+:KEY_W] >= req_key[p*KEY_W+:KEY_W];
-        end else begin
-          req_beaten[p*NREQ+q] = req_valid[q] &&
-              req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W] &&
-              req_key[q*KEY_W+:KEY_W] > req_key[p*KEY_W+:KEY_W];
-        end
-      end
-      req_saved[p] = 1'b0;
-      for (c = 0; c < BANKS; c = c + 1) begin
-        if (save_req[c] && !save_blocked[c] && req_bank[p*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
-            save_key[c*KEY_W+:KEY_W] > req_key[p*KEY_W+:KEY_W]) begin
-          req_saved[p] = 1'b1;
-        end
-      end
-      req_win[p] = req_valid[p] & ~|req_beaten[p*NREQ+:NREQ] & ~req_saved[p];
+      req_win[p] = req_valid[p] && !(|req_beaten[p*NREQ+:NREQ]) && !(p < NR && port_saved[p]);
     end
 
     for (c = 0; c < BANKS; c = c + 1) begin
-      save_beaten[c] = save_blocked[c];
+      save_beaten[c] = !save_open[c];
       for (q = 0; q < NR; q = q + 1) begin
-        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
-            req_key[q*KEY_W+:KEY_W] >= save_key[c*KEY_W+:KEY_W]) begin
+        if (rd_req[q] && rd_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
+            (urgent[q] || rd_age[q*TAG_W+:TAG_W] <= save_age[c*TAG_W+:TAG_W])) begin
           save_beaten[c] = 1'b1;
         end
       end
     end
   end
 
+  // SHARED READS
+  // A port that reads the word of its bank's winning port, for another
+  // operand, is granted with it and served by the same bank read.
+  reg [NR-1:0] port_share;
+
+  always @* begin : share
+    integer p;
+    for (p = 0; p < NR; p = p + 1) begin
+      port_share[p] = rd_req[p] && |(req_win[NR-1:0] & rd_share[p*NR+:NR]);
+    end
+  end
+
+  wire [NREQ-1:0] req_grant = req_win | {{XL_REQS{1'b0}}, port_share};
+
   assign save_win = save_req & ~save_beaten & {BANKS{rst_n}};
 
-  assign rd_grant = (req_win[NR-1:0] | rd_drop) & {NR{rst_n}};
+  assign rd_grant = (req_grant[NR-1:0] | rd_drop) & {NR{rst_n}};
   assign xl_grant = req_win[NREQ-1:NR] & {XL_REQS{rst_n}};
 
   always @* begin : wait_count
     integer p;
     for (p = 0; p < NREQ; p = p + 1) begin
-      if (!req_valid[p] || req_win[p]) begin
+      if (!req_valid[p] || req_grant[p]) begin
         wait_next[p*WAIT_W+:WAIT_W] = {WAIT_W{1'b0}};
       end else if (wait_reg[p*WAIT_W+:WAIT_W] == WAIT_MAX) begin
         wait_next[p*WAIT_W+:WAIT_W] = WAIT_MAX;
@@ -231,14 +248,13 @@ module dvr_rdarb #(
   end
 
   // STAGE 1 BANK GRANTS
-  // A bank won by a save is read for the undo log and steers no port.
+  // A bank won by a save is read for the undo log and steers no port. A
+  // sharer reads the winner's row, so the winners alone set the rows.
   reg [BANKS-1:0] s1_save_reg;
   reg [BANKS-1:0] s1_bank_valid_reg;
   reg [BANKS-1:0] s1_bank_valid_next;
   reg [BANKS*ROW_W-1:0] s1_bank_row_reg;
   reg [BANKS*ROW_W-1:0] s1_bank_row_next;
-  reg [BANKS*REQ_W-1:0] s1_bank_req_reg;
-  reg [BANKS*REQ_W-1:0] s1_bank_req_next;
 
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank_grant
@@ -248,13 +264,11 @@ module dvr_rdarb #(
       always @* begin : bank_grant
         integer p;
         s1_bank_row_next[b*ROW_W+:ROW_W] = {ROW_W{save_win[b]}} & save_row[b*ROW_W+:ROW_W];
-        s1_bank_req_next[b*REQ_W+:REQ_W] = {REQ_W{1'b0}};
         for (p = 0; p < NREQ; p = p + 1) begin
           hit[p] = req_win[p] && req_bank[p*BANK_W+:BANK_W] == BANK_ID;
           if (hit[p]) begin
             s1_bank_row_next[b*ROW_W+:ROW_W] = s1_bank_row_next[b*ROW_W+:ROW_W] |
                 req_row[p*ROW_W+:ROW_W];
-            s1_bank_req_next[b*REQ_W+:REQ_W] = s1_bank_req_next[b*REQ_W+:REQ_W] | p[REQ_W-1:0];
           end
         end
         s1_bank_valid_next[b] = |hit;
@@ -266,13 +280,26 @@ module dvr_rdarb #(
     if (!rst_n) begin
       s1_save_reg       <= {BANKS{1'b0}};
       s1_bank_valid_reg <= {BANKS{1'b0}};
-      s1_bank_req_reg   <= {BANKS * REQ_W{1'b0}};
     end else begin
       s1_save_reg       <= save_win;
       s1_bank_valid_reg <= s1_bank_valid_next;
-      s1_bank_req_reg   <= s1_bank_req_next;
     end
     s1_bank_row_reg <= s1_bank_row_next;
+  end
+
+  // STAGE 1 REQUESTER BANKS
+  // Each requester keeps the bank it was granted, so several can take one
+  // bank's word.
+  reg [NREQ-1:0] s1_req_valid_reg;
+  reg [NREQ*BANK_W-1:0] s1_req_bank_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_req_valid_reg <= {NREQ{1'b0}};
+    end else begin
+      s1_req_valid_reg <= req_grant;
+    end
+    s1_req_bank_reg <= req_bank;
   end
 
   // STAGE 1 PORT STATUS
@@ -304,19 +331,18 @@ module dvr_rdarb #(
   assign bank_rd_row = s1_bank_row_reg;
   assign byp_row     = s1_bank_row_reg;
 
-  reg [BANKS-1:0] s2_bank_valid_reg;
-  reg [BANKS*REQ_W-1:0] s2_bank_req_reg;
+  reg [NREQ-1:0] s2_req_valid_reg;
+  reg [NREQ*BANK_W-1:0] s2_req_bank_reg;
   reg [BANKS*WORD_BITS-1:0] s2_byp_data_reg;
   reg [BANKS*LANE_BYTES-1:0] s2_byp_be_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s2_bank_valid_reg <= {BANKS{1'b0}};
-      s2_bank_req_reg   <= {BANKS * REQ_W{1'b0}};
+      s2_req_valid_reg <= {NREQ{1'b0}};
     end else begin
-      s2_bank_valid_reg <= s1_bank_valid_reg;
-      s2_bank_req_reg   <= s1_bank_req_reg;
+      s2_req_valid_reg <= s1_req_valid_reg;
     end
+    s2_req_bank_reg <= s1_req_bank_reg;
   end
 
   generate
@@ -362,15 +388,9 @@ module dvr_rdarb #(
 
   always @* begin : steer
     integer p;
-    integer j;
-    resp_data_next = {NREQ * WORD_BITS{1'b0}};
     for (p = 0; p < NREQ; p = p + 1) begin
-      for (j = 0; j < BANKS; j = j + 1) begin
-        if (s2_bank_valid_reg[j] && s2_bank_req_reg[j*REQ_W+:REQ_W] == p[REQ_W-1:0]) begin
-          resp_data_next[p*WORD_BITS+:WORD_BITS] = resp_data_next[p*WORD_BITS+:WORD_BITS] |
-              bank_word[j*WORD_BITS+:WORD_BITS];
-        end
-      end
+      resp_data_next[p*WORD_BITS+:WORD_BITS] = {WORD_BITS{s2_req_valid_reg[p]}} &
+          bank_word[s2_req_bank_reg[p*BANK_W+:BANK_W]*WORD_BITS+:WORD_BITS];
     end
   end
 

@@ -246,6 +246,7 @@ module dvr_top #(
   wire [NR*BANK_W-1:0] rd_bank;
   wire [NR*ROW_W-1:0] rd_row;
   wire [NR*TAG_W-1:0] rd_age;
+  wire [NR*NR-1:0] rd_share;
   wire [NW-1:0] wr_req;
   wire [NW*TAG_W-1:0] wr_tag;
   wire [NW*GRP_W-1:0] wr_group;
@@ -287,7 +288,6 @@ module dvr_top #(
   wire [2:0] lk_eew;
   wire [EMUL_W-1:0] lk_emul;
   wire [FRAC_W-1:0] lk_frac;
-  wire [TAG_W-1:0] lk_age;
   wire [TAG_W-1:0] raw_tag;
   wire [XL_REQS*WORD_W-1:0] raw_word;
   wire [XL_REQS-1:0] raw_ok;
@@ -297,7 +297,6 @@ module dvr_top #(
   wire [XL_REQS-1:0] xl_req;
   wire [XL_REQS*BANK_W-1:0] xl_bank;
   wire [XL_REQS*ROW_W-1:0] xl_row;
-  wire [TAG_W-1:0] xl_age;
   wire [XL_REQS*DLEN-1:0] xl_rd_data;
 
   // LANE 0 TO SCOREBOARD
@@ -422,6 +421,7 @@ module dvr_top #(
       .rd_bank(rd_bank),
       .rd_row(rd_row),
       .rd_age(rd_age),
+      .rd_share(rd_share),
       .rd_grant(rd_grant),
       .xl_tag(s_xl_tag),
       .xl_opnd(s_xl_opnd),
@@ -434,7 +434,6 @@ module dvr_top #(
       .lk_eew(lk_eew),
       .lk_emul(lk_emul),
       .lk_frac(lk_frac),
-      .lk_age(lk_age),
       .raw_tag(raw_tag),
       .raw_word(raw_word),
       .raw_ok(raw_ok),
@@ -549,6 +548,7 @@ module dvr_top #(
           .rd_bank(rd_bank),
           .rd_row(rd_row),
           .rd_age(rd_age),
+          .rd_share(rd_share),
           .rd_grant(lane_rd_grant[l*NR+:NR]),
           .resp_valid(lane_resp_valid[l*NR+:NR]),
           .resp_data(lane_resp_data),
@@ -557,7 +557,6 @@ module dvr_top #(
           .xl_req(xl_req),
           .xl_bank(xl_bank),
           .xl_row(xl_row),
-          .xl_age(xl_age),
           .xl_grant(lane_xl_grant[l*XL_REQS+:XL_REQS]),
           .xl_rd_data(lane_xl_rd_data),
           .wr_req(wr_req),
@@ -650,9 +649,27 @@ module dvr_top #(
   assign m_ld_tag_ready = ld_tag_ready;
 
   // PERFORMANCE EVENTS
-  assign m_perf_rd_grant = rd_req & rd_grant & ~rd_late;
-  assign m_perf_rd_conflict = rd_req & ~rd_grant;
-  assign m_perf_rd_hazard = rd_hazard;
+  // The read events are registered and show a cycle late, which keeps the
+  // grant path out of the output budget.
+  reg [NR-1:0] perf_rd_grant_reg;
+  reg [NR-1:0] perf_rd_conflict_reg;
+  reg [NR-1:0] perf_rd_hazard_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      perf_rd_grant_reg    <= {NR{1'b0}};
+      perf_rd_conflict_reg <= {NR{1'b0}};
+      perf_rd_hazard_reg   <= {NR{1'b0}};
+    end else begin
+      perf_rd_grant_reg    <= rd_req & rd_grant & ~rd_late;
+      perf_rd_conflict_reg <= rd_req & ~rd_grant;
+      perf_rd_hazard_reg   <= rd_hazard;
+    end
+  end
+
+  assign m_perf_rd_grant = perf_rd_grant_reg;
+  assign m_perf_rd_conflict = perf_rd_conflict_reg;
+  assign m_perf_rd_hazard = perf_rd_hazard_reg;
   assign m_perf_rollback = rb_busy;
   assign m_perf_drain = perf_drain;
 
@@ -702,9 +719,5 @@ module dvr_top #(
       .xl_row(xl_row),
       .xl_rd_data(xl_rd_data)
   );
-
-  // The lanes grant the cross-lane requests ahead of every other and do not
-  // rank them by this age.
-  assign xl_age = lk_age;
 
 endmodule

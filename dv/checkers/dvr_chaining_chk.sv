@@ -212,6 +212,35 @@ module dvr_chaining_chk #(
     end
   end
 
+  // SHARED WORDS
+  // A read of the word that a granted read of another operand takes is
+  // granted with it, unless a lower port reads its operand as well.
+  logic [NR-1:0] req_twin;
+  logic [NR-1:0] req_rides;
+
+  always_comb begin
+    for (int p = 0; p < NR; p++) begin
+      req_twin[p] = 1'b0;
+      for (int q = 0; q < p; q++) begin
+        if (s_rd_valid[q] && s_rd_tag[q*TAG_W+:TAG_W] == s_rd_tag[p*TAG_W+:TAG_W] &&
+            s_rd_opnd[q*OPND_W+:OPND_W] == s_rd_opnd[p*OPND_W+:OPND_W]) begin
+          req_twin[p] = 1'b1;
+        end
+      end
+    end
+    for (int p = 0; p < NR; p++) begin
+      req_rides[p] = 1'b0;
+      for (int q = 0; q < NR; q++) begin
+        if (q != p && rd_req[q] && rd_grant[q] && !req_twin[q] && !req_at_end[q] &&
+            req_word[q] == req_word[p] &&
+            {s_rd_tag[q*TAG_W+:TAG_W], s_rd_opnd[q*OPND_W+:OPND_W]} !=
+            {s_rd_tag[p*TAG_W+:TAG_W], s_rd_opnd[p*OPND_W+:OPND_W]}) begin
+          req_rides[p] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ELIGIBILITY
   for (genvar p = 0; p < NR; p++) begin : g_rd
     a_rd_eligible :
@@ -233,6 +262,10 @@ module dvr_chaining_chk #(
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         rd_req[p] && !rd_grant[p] |->
         |beaten_by[p*NR+:NR] || save_won[req_bank[p]] || xl_named[req_bank[p]]);
+
+    a_rd_shared :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        rd_req[p] && !req_at_end[p] && !req_twin[p] && req_rides[p] |-> rd_grant[p]);
 
     a_rd_urgent_first :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))

@@ -14,6 +14,7 @@ module dvr_lane_chk #(
     rd_req,
     rd_drop,
     rd_bank,
+    rd_row,
     rd_grant,
     wr_req,
     wr_bank,
@@ -49,6 +50,7 @@ module dvr_lane_chk #(
   input logic [NR-1:0] rd_req;
   input logic [NR-1:0] rd_drop;
   input logic [NR*BANK_W-1:0] rd_bank;
+  input logic [NR*ROW_W-1:0] rd_row;
   input logic [NR-1:0] rd_grant;
   input logic [NW-1:0] wr_req;
   input logic [NW*BANK_W-1:0] wr_bank;
@@ -114,8 +116,22 @@ module dvr_lane_chk #(
     a_wr_row_range :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         bank_wr_en[b] |-> (32'(bank_wr_row[b*ROW_W+:ROW_W]) < ROWS));
+    // Ports granted one bank share its one read, so they name one row
+    logic rd_rows_differ;
+
+    always_comb begin
+      rd_rows_differ = 1'b0;
+      for (int p = 0; p < NR; p++) begin
+        for (int q = 0; q < NR; q++) begin
+          if (rd_hit[p] && rd_hit[q] && rd_row[p*ROW_W+:ROW_W] != rd_row[q*ROW_W+:ROW_W]) begin
+            rd_rows_differ = 1'b1;
+          end
+        end
+      end
+    end
+
     a_rd_one_per_bank :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(rd_hit));
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) !rd_rows_differ);
     a_wr_one_per_bank :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0(wr_hit));
 

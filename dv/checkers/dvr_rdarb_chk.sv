@@ -16,11 +16,11 @@ module dvr_rdarb_chk #(
     rd_bank,
     rd_row,
     rd_age,
+    rd_share,
     rd_grant,
     xl_req,
     xl_bank,
     xl_row,
-    xl_age,
     xl_grant,
     save_req,
     save_row,
@@ -50,11 +50,11 @@ module dvr_rdarb_chk #(
   input logic [NR*BANK_W-1:0] rd_bank;
   input logic [NR*ROW_W-1:0] rd_row;
   input logic [NR*TAG_W-1:0] rd_age;
+  input logic [NR*NR-1:0] rd_share;
   input logic [NR-1:0] rd_grant;
   input logic [XL_REQS-1:0] xl_req;
   input logic [XL_REQS*BANK_W-1:0] xl_bank;
   input logic [XL_REQS*ROW_W-1:0] xl_row;
-  input logic [TAG_W-1:0] xl_age;
   input logic [XL_REQS-1:0] xl_grant;
   input logic [BANKS-1:0] save_req;
   input logic [BANKS*ROW_W-1:0] save_row;
@@ -86,7 +86,7 @@ module dvr_rdarb_chk #(
       end else begin
         req_bank[p] = xl_bank[(p-NR)*BANK_W+:BANK_W];
         req_row[p]  = xl_row[(p-NR)*ROW_W+:ROW_W];
-        req_age[p]  = xl_age;
+        req_age[p]  = '0;  // never compared, the requests win outright
       end
     end
   end
@@ -155,10 +155,29 @@ module dvr_rdarb_chk #(
     end
   end
 
+  // SHARED GRANTS
+  // The request that the priority picks leads its bank, and a port that
+  // the lookup marks as reading the leading port's word is granted with it.
+  logic [NREQ-1:0] leader;
+  logic [NR-1:0] shares_leader;
+
+  always_comb begin
+    for (int p = 0; p < NREQ; p++) begin
+      leader[p] = req[p] && rival_wins[p] == '0 && !(p < NR && save_wins[p]);
+    end
+    for (int p = 0; p < NR; p++) begin
+      shares_leader[p] = 1'b0;
+      for (int q = 0; q < NR; q++) begin
+        if (leader[q] && rd_share[p*NR+q]) shares_leader[p] = 1'b1;
+      end
+    end
+  end
+
   // GRANT PIPELINE MODEL
   logic [NR-1:0] grant_pipe[RD_LATENCY];
   logic [NR-1:0] drop_pipe[RD_LATENCY];
   logic [NR*ERR_W-1:0] code_pipe[RD_LATENCY];
+  logic [NR*NR-1:0] share_pipe[RD_LATENCY];  // bit q of row p: granted together
   logic [BANKS-1:0] bank_grant_d1;
   logic [BANKS-1:0] save_win_d1;
   logic [BANKS*ROW_W-1:0] bank_row_d1;
@@ -172,10 +191,8 @@ module dvr_rdarb_chk #(
     bank_grant = '0;
     bank_row   = '0;
     for (int p = 0; p < NREQ; p++) begin
-      if (grant[p] && req[p]) begin
-        bank_grant[req_bank[p]] = 1'b1;
-        bank_row[req_bank[p]*ROW_W+:ROW_W] = req_row[p];
-      end
+      if (grant[p] && req[p]) bank_grant[req_bank[p]] = 1'b1;
+      if (grant[p] && req[p] && leader[p]) bank_row[req_bank[p]*ROW_W+:ROW_W] = req_row[p];
     end
     for (int b = 0; b < BANKS; b++) begin
       if (save_win[b]) bank_row[b*ROW_W+:ROW_W] = save_row[b*ROW_W+:ROW_W];
@@ -191,6 +208,7 @@ module dvr_rdarb_chk #(
         grant_pipe[s] <= '0;
         drop_pipe[s]  <= '0;
         code_pipe[s]  <= '0;
+        share_pipe[s] <= '0;
       end
       bank_grant_d1 <= '0;
       save_win_d1   <= '0;
@@ -198,10 +216,17 @@ module dvr_rdarb_chk #(
       grant_pipe[0] <= rd_grant;
       drop_pipe[0]  <= rd_drop & rd_grant;
       code_pipe[0]  <= rd_err_code;
+      for (int p = 0; p < NR; p++) begin
+        for (int q = 0; q < NR; q++) begin
+          share_pipe[0][p*NR+q] <= rd_share[p*NR+q] && rd_req[p] && rd_req[q] &&
+              rd_grant[p] && rd_grant[q];
+        end
+      end
       for (int s = 1; s < RD_LATENCY; s++) begin
         grant_pipe[s] <= grant_pipe[s-1];
         drop_pipe[s]  <= drop_pipe[s-1];
         code_pipe[s]  <= code_pipe[s-1];
+        share_pipe[s] <= share_pipe[s-1];
       end
       bank_grant_d1 <= bank_grant;
       save_win_d1   <= save_win;
@@ -254,7 +279,36 @@ module dvr_rdarb_chk #(
 
     a_priority :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        grant[p] && req[p] |-> rival_wins[p] == '0 && !save_wins[p]);
+        grant[p] && req[p] |-> leader[p] || (p < NR && shares_leader[p]));
+
+    a_bank_one_row :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        grant[p] && req[p] |-> req_row[p] == bank_row[req_bank[p]*ROW_W+:ROW_W]);
+  end
+
+  // SHARED WORDS
+  // Only ports that read one bank and row are marked, in both directions,
+  // and every one of them is granted with its leader and gets its word.
+  for (genvar p = 0; p < NR; p++) begin : g_share
+    a_share_granted :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        rd_req[p] && shares_leader[p] |-> rd_grant[p]);
+
+    for (genvar q = 0; q < NR; q++) begin : g_pair
+      a_share_same_word :
+      assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+          rd_share[p*NR+q] && rd_req[p] && rd_req[q] |->
+          p != q && req_bank[p] == req_bank[q] && req_row[p] == req_row[q]);
+
+      a_share_both_ways :
+      assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+          rd_req[p] && rd_req[q] |-> rd_share[p*NR+q] == rd_share[q*NR+p]);
+
+      a_share_same_data :
+      assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+          share_pipe[RD_LATENCY-1][p*NR+q] |->
+          resp_data[p*WORD_BITS+:WORD_BITS] == resp_data[q*WORD_BITS+:WORD_BITS]);
+    end
   end
 
   // CROSS-LANE REQUESTERS
@@ -285,8 +339,13 @@ module dvr_rdarb_chk #(
       end
     end
 
+    // Sharers ride on their leader, so one request or save leads each bank
     a_one_grant :
-    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) $onehot0({bank_grants, save_win[b]}));
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        $onehot0({bank_grants & leader, save_win[b]}));
+
+    a_save_alone :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n)) save_win[b] |-> bank_grants == '0);
 
     // SAVES
     a_save_requested :

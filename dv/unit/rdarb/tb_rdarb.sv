@@ -66,11 +66,11 @@ module tb #(
   logic [NR*BANK_W-1:0] rd_bank = '0;
   logic [NR*ROW_W-1:0] rd_row = '0;
   logic [NR*TAG_W-1:0] rd_age = '0;
+  logic [NR*NR-1:0] rd_share;
   logic [NR-1:0] rd_grant;
   logic [XL_REQS-1:0] xl_req = '0;
   logic [XL_REQS*BANK_W-1:0] xl_bank = '0;
   logic [XL_REQS*ROW_W-1:0] xl_row = '0;
-  logic [TAG_W-1:0] xl_age = '0;
   logic [XL_REQS-1:0] xl_grant;
   logic [XL_REQS*WORD_BITS-1:0] xl_rd_data;
   logic [BANKS-1:0] save_req = '0;
@@ -106,11 +106,11 @@ module tb #(
       .rd_bank(rd_bank),
       .rd_row(rd_row),
       .rd_age(rd_age),
+      .rd_share(rd_share),
       .rd_grant(rd_grant),
       .xl_req(xl_req),
       .xl_bank(xl_bank),
       .xl_row(xl_row),
-      .xl_age(xl_age),
       .xl_grant(xl_grant),
       .xl_rd_data(xl_rd_data),
       .save_req(save_req),
@@ -128,6 +128,31 @@ module tb #(
       .resp_err(resp_err),
       .resp_err_code(resp_err_code)
   );
+
+  // SHARED WORDS
+  // Each request names one of a few operands. Ports that read one bank and
+  // row for different operands are marked as the lookup marks them, and a
+  // request whose operand a lower port reads is marked with none.
+  int rd_operand[NR];
+  logic [NR-1:0] rd_twin;
+
+  initial for (int p = 0; p < NR; p++) rd_operand[p] = 0;
+
+  always_comb begin
+    for (int p = 0; p < NR; p++) begin
+      rd_twin[p] = 1'b0;
+      for (int q = 0; q < p; q++) begin
+        if ((rd_req[q] || rd_drop[q]) && rd_operand[q] == rd_operand[p]) rd_twin[p] = 1'b1;
+      end
+    end
+    for (int p = 0; p < NR; p++) begin
+      for (int q = 0; q < NR; q++) begin
+        rd_share[p*NR+q] = p != q && !rd_twin[p] && !rd_twin[q] &&
+            rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W] &&
+            rd_row[p*ROW_W+:ROW_W] == rd_row[q*ROW_W+:ROW_W] && rd_operand[p] != rd_operand[q];
+      end
+    end
+  end
 
   task automatic fail(string msg);
     $error("cycle %0d: %s", cycle, msg);
@@ -234,6 +259,8 @@ module tb #(
   int n_xl_pair = 0;
   int n_xl_beats_save = 0;
   int n_xl_port_contend = 0;
+  int n_shared = 0;  // ports granted with another port's bank read
+  int n_same_operand = 0;  // ports left waiting behind a read of their word for their operand
   bit saw_xl[NR];  // a cross-lane request shared the port's bank while it waited
   int phase_now = PH_IDLE;
   bit saw_save[NR];  // a save took the port's bank while it waited
@@ -245,6 +272,7 @@ module tb #(
   logic [WORD_BITS-1:0] save_word_d2[BANKS];
 
   int wait_cycles[NR];
+  logic [NR-1:0] word_own;  // a granted port reads the word for the same operand
   logic stop_traffic = 1'b0;
 
   initial begin
@@ -401,14 +429,36 @@ module tb #(
         exp_row[0][p]  = rd_row[p*ROW_W+:ROW_W];
       end
 
+      // a port left out of a read of its word must read it for the same
+      // operand as a granted port
+      for (int p = 0; p < NR; p++) begin
+        word_own[p] = 1'b0;
+        for (int q = 0; q < NR; q++) begin
+          if (q != p && rd_req[p] && rd_req[q] && rd_grant[q] && !rd_share[p*NR+q] &&
+              rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W] &&
+              rd_row[p*ROW_W+:ROW_W] == rd_row[q*ROW_W+:ROW_W]) begin
+            word_own[p] = 1'b1;
+          end
+        end
+        if (word_own[p] && !rd_grant[p]) n_same_operand++;
+      end
+
       for (int p = 0; p < NR; p++) begin
         if (rd_grant[p] && !rd_req[p] && !rd_drop[p]) fail($sformatf("port %0d granted idle", p));
         if (rd_drop[p] && !rd_grant[p]) fail($sformatf("port %0d drop not granted", p));
-        for (int q = p + 1; q < NR; q++) begin
-          if (rd_grant[p] && rd_grant[q] && rd_req[p] && rd_req[q] &&
-              rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W]) begin
-            fail($sformatf("ports %0d and %0d granted one bank", p, q));
+        for (int q = 0; q < NR; q++) begin
+          if (q == p || !rd_req[p] || !rd_req[q] ||
+              rd_bank[p*BANK_W+:BANK_W] != rd_bank[q*BANK_W+:BANK_W]) begin
+            continue;
           end
+          if (rd_grant[q] && rd_share[p*NR+q] && !rd_grant[p] && !word_own[p]) begin
+            fail($sformatf("port %0d not granted with port %0d, which reads its word", p, q));
+          end
+          if (q < p) continue;
+          if (rd_grant[p] && rd_grant[q] && !rd_share[p*NR+q]) begin
+            fail($sformatf("ports %0d and %0d granted one bank for two words", p, q));
+          end
+          if (rd_grant[p] && rd_grant[q]) n_shared++;
           if (rd_req[p] && rd_req[q] && wait_cycles[p] >= NR && wait_cycles[q] >= NR &&
               rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W]) begin
             n_multi_urgent++;
@@ -657,6 +707,9 @@ module tb #(
           rd_err_code[p*ERR_W+:ERR_W] <= ERR_W'($urandom);
         end
         rd_row[p*ROW_W+:ROW_W] <= ROW_W'(pick_row());
+        // the bursts keep every port on its own operand's turn
+        rd_operand[p] <= (phase == PH_RANDOM || phase == PH_HOT1 || phase == PH_HOT2 ||
+                          phase == PH_HOT3) ? $urandom_range(2) : 0;
         case (phase)
           PH_HOT1: begin
             rd_bank[p*BANK_W+:BANK_W] <= '0;
@@ -743,7 +796,6 @@ module tb #(
     end else begin
       xl_req <= '0;
     end
-    xl_age <= 3'($urandom);
   end
 
   // END OF TEST
@@ -766,6 +818,10 @@ module tb #(
     $display("cross-lane words %0d (pairs %0d), saves held back %0d, port contention %0d",
              n_xl_resp, n_xl_pair, n_xl_beats_save, n_xl_port_contend);
     $display("max port wait behind a cross-lane request and saves %0d", max_wait_xl_burst);
+    $display("shared grants %0d, reads of one word for one operand kept apart %0d", n_shared,
+             n_same_operand);
+    if (n_shared < 1000) fail("too few shared grants");
+    if (n_same_operand < 100) fail("too few reads of one word for one operand");
     if (n_xl_resp < RUN_CYCLES / 10) fail("too few cross-lane words checked");
     if (n_xl_beats_save < 100 || n_xl_port_contend < 1000)
       fail("too few cross-lane contention cases");

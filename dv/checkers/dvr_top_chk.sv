@@ -179,7 +179,7 @@ module dvr_top_chk #(
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rd_drop[p] |-> s_rd_ready[p]);
     a_conflict_not_granted :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
-        m_perf_rd_conflict[p] |-> s_rd_valid[p] && !s_rd_ready[p]);
+        m_perf_rd_conflict[p] |-> $past(s_rd_valid[p] && !s_rd_ready[p]));
     a_rd_refused_response :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))
         m_rd_valid[p] && m_rd_err[p] |->

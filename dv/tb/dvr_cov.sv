@@ -32,7 +32,6 @@ module dvr_cov #(
     s_kill_index,
     m_rb_valid,
     s_rd_valid,
-    m_perf_rd_hazard,
     s_wr_valid,
     s_ld_valid,
     s_ld_ready,
@@ -83,7 +82,6 @@ module dvr_cov #(
   input logic [VL_W-1:0] s_kill_index;
   input logic m_rb_valid;
   input logic [NR-1:0] s_rd_valid;
-  input logic [NR-1:0] m_perf_rd_hazard;
   input logic [NW-1:0] s_wr_valid;
   input logic s_ld_valid;
   input logic s_ld_ready;
@@ -109,6 +107,7 @@ module dvr_cov #(
   logic [NR-1:0] rd_grant;
   logic [NR-1:0] rd_drop;
   logic [NR*BANK_W-1:0] rd_bank;
+  logic [NR-1:0] rd_hazard;  // the event output shows it a cycle later
   logic [NR*ROW_W-1:0] rd_row;
   logic [XL_REQS-1:0] xl_grant;
   logic [XL_REQS*BANK_W-1:0] xl_bank;
@@ -155,6 +154,7 @@ module dvr_cov #(
   assign rd_drop = g_lane[0].u_lane.u_rdarb.rd_drop;
   assign rd_bank = g_lane[0].u_lane.u_rdarb.rd_bank;
   assign rd_row = g_lane[0].u_lane.u_rdarb.rd_row;
+  assign rd_hazard = u_chain.rd_hazard;
   assign xl_grant = g_lane[0].u_lane.u_rdarb.xl_grant;
   assign xl_bank = g_lane[0].u_lane.u_rdarb.xl_bank;
   assign save_win = g_lane[0].u_lane.u_rdarb.save_win;
@@ -332,7 +332,7 @@ module dvr_cov #(
     for (int p = 0; p < NR; p++) begin
       for (int e = 0; e < UNDO_DEPTH; e++) begin
         automatic int bank = int'(entry_share_reg[e*SHARE_W+:SHARE_W]) * NSUB + e / SUB_DEPTH;
-        if (s_rd_valid[p] && m_perf_rd_hazard[p] && pend_reg[e] &&
+        if (s_rd_valid[p] && rd_hazard[p] && pend_reg[e] &&
             bank == int'(rd_bank[p*BANK_W+:BANK_W]) &&
             entry_row_reg[e*ROW_W+:ROW_W] == rd_row[p*ROW_W+:ROW_W]) begin
           restore_wait = 1'b1;

@@ -516,7 +516,6 @@ module tb #(
     int start;
     int it;
     int port;
-    int opnd;
     int cycles;
     int completed;
     longint req;
@@ -540,6 +539,10 @@ module tb #(
     int age;
     bit measuring;
     bit done;
+    bit last_seen;
+    bit last_valid[8];
+    bit last_ready[8];
+    int last_opnd[8];
     warm = 3000;
     span = 20000;
     void'($value$plusargs("span=%d", span));
@@ -570,6 +573,7 @@ module tb #(
     end
     measuring = 0;
     done = 0;
+    last_seen = 0;
     while (!done) begin
       if (env.core.prog.size() < 3) begin
         ld = mk_load((it % 2 != 0) ? 8 : 0, 2, 2, 3, vlmax);
@@ -595,6 +599,22 @@ module tb #(
         done = 1;
       end
 
+      // The events of a cycle show in the next, so the requests of the
+      // last measured cycle are sorted now.
+      if (last_seen) begin
+        foreach (env.sq_fma.rp[i]) begin
+          port = env.sq_fma.rp[i].id;
+          if (m_perf_rd_grant[port] != (last_valid[port] && last_ready[port])) pulse_skew++;
+          if (!last_valid[port]) continue;
+          if (last_ready[port]) gnt++;
+          else if (m_perf_rd_hazard[port] && last_opnd[port] == 1) raw_load++;
+          else if (m_perf_rd_hazard[port] && last_opnd[port] == 2) raw_acc++;
+          else if (m_perf_rd_conflict[port]) conflict++;
+          else other++;
+        end
+        last_seen = 0;
+      end
+
       // iterations completed
       while (stores.size() != 0 && stores[0].finished) begin
         void'(stores.pop_front());
@@ -608,16 +628,12 @@ module tb #(
       // breakdown below must add up to their figures.
       foreach (env.sq_fma.rp[i]) begin
         port = env.sq_fma.rp[i].id;
-        if (m_perf_rd_grant[port] != (s_rd_valid[port] && s_rd_ready[port])) pulse_skew++;
-        if (!s_rd_valid[port]) continue;
-        req++;
-        opnd = int'(s_rd_opnd[port*2+:2]);
-        if (s_rd_ready[port]) gnt++;
-        else if (m_perf_rd_hazard[port] && opnd == 1) raw_load++;
-        else if (m_perf_rd_hazard[port] && opnd == 2) raw_acc++;
-        else if (m_perf_rd_conflict[port]) conflict++;
-        else other++;
+        last_valid[port] = s_rd_valid[port];
+        last_ready[port] = s_rd_ready[port];
+        last_opnd[port]  = int'(s_rd_opnd[port*2+:2]);
+        if (s_rd_valid[port]) req++;
       end
+      last_seen = 1;
 
       // load port
       if (s_ld_valid && !s_ld_ready) begin
@@ -1503,6 +1519,7 @@ module tb #(
   `include "tests_xlane.svh"
   `include "tests_wrport.svh"
   `include "tests_rate.svh"
+  `include "tests_shared.svh"
   `include "tests_cov.svh"
 
   // RUN
@@ -1579,6 +1596,7 @@ module tb #(
       "xlane_gather_rate": test_xlane_gather_rate();
       "xlane_bound": test_xlane_bound();
       "save_rate": test_save_rate();
+      "shared_read": test_shared_read();
       "v5_restore_save": test_v5_restore_save();
       "cov_xlane_ports": test_cov_xlane_ports();
       "cov_xlane_reset": test_cov_xlane_reset();

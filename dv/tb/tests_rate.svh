@@ -199,11 +199,36 @@
   longint rate_rd_grants;
   longint rate_rd_hazard;
   longint rate_urgent_cycles;
+  bit rate_rd_open;  // the last cycle's requests wait for their events
+  bit rate_rd_ready[8];  // the last cycle's grants
 
-  // the longest wait of a read-port request before this cycle, then the
-  // waits updated with this cycle's grants
+  // The hazard event of a cycle shows in the next, so the waits are first
+  // updated with the last cycle's grants and events. The longest wait of a
+  // read-port request before this cycle is returned.
   function automatic int rate_rd_cycle(string name);
     int longest;
+    if (rate_rd_open) begin
+      for (int p = 0; p < NR; p++) begin
+        if (!rate_rd_busy[p]) continue;
+        if (rate_rd_ready[p]) begin
+          rate_rd_grants++;
+          if (rate_rd_wait[p] > rate_rd_longest) rate_rd_longest = rate_rd_wait[p];
+          if (rate_rd_wait[p] >= 2 * NR)
+            fail($sformatf(
+                 "%s: read port %0d granted at cycle %0d after waiting %0d eligible cycles, beyond 2 x NR",
+                 name,
+                 p,
+                 now,
+                 rate_rd_wait[p]
+                 ));
+          rate_rd_busy[p] = 0;
+        end else if (m_perf_rd_hazard[p]) begin
+          rate_rd_hazard++;
+        end else begin
+          rate_rd_wait[p]++;
+        end
+      end
+    end
     longest = 0;
     for (int p = 0; p < NR; p++) begin
       if (!s_rd_valid[p]) rate_rd_busy[p] = 0;
@@ -212,28 +237,10 @@
         rate_rd_wait[p] = 0;
       end
       if (rate_rd_busy[p] && rate_rd_wait[p] > longest) longest = rate_rd_wait[p];
+      rate_rd_ready[p] = s_rd_ready[p];
     end
     if (longest >= NR) rate_urgent_cycles++;
-    for (int p = 0; p < NR; p++) begin
-      if (!rate_rd_busy[p]) continue;
-      if (s_rd_ready[p]) begin
-        rate_rd_grants++;
-        if (rate_rd_wait[p] > rate_rd_longest) rate_rd_longest = rate_rd_wait[p];
-        if (rate_rd_wait[p] >= 2 * NR)
-          fail($sformatf(
-               "%s: read port %0d granted at cycle %0d after waiting %0d eligible cycles, beyond 2 x NR",
-               name,
-               p,
-               now + 1,
-               rate_rd_wait[p]
-               ));
-        rate_rd_busy[p] = 0;
-      end else if (m_perf_rd_hazard[p]) begin
-        rate_rd_hazard++;
-      end else begin
-        rate_rd_wait[p]++;
-      end
-    end
+    rate_rd_open = 1;
     return longest;
   endfunction
 
@@ -329,6 +336,7 @@
       rate_xl_cycle(gather, rd_wait, "xlane_bound");
     end
     cycles += now + 1 - start;
+    rate_rd_open = 0;
     xl.push(gather, 1, picks[0], 1);
     xl_wait("last window");
     xl_finish(gather);

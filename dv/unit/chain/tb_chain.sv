@@ -63,6 +63,7 @@ module tb #(
   logic [NR*BANK_W-1:0] rd_bank;
   logic [NR*ROW_W-1:0] rd_row;
   logic [NR*TAG_W-1:0] rd_age;
+  logic [NR*NR-1:0] rd_share;
   logic [NR-1:0] rd_grant;
   logic [TAG_W-1:0] xl_tag;
   logic [OPND_W-1:0] xl_opnd;
@@ -75,7 +76,6 @@ module tb #(
   logic [2:0] lk_eew;
   logic [1:0] lk_emul;
   logic [1:0] lk_frac;
-  logic [TAG_W-1:0] lk_age;
   logic [TAG_W-1:0] raw_tag;
   logic [XL_REQS*WORD_W-1:0] raw_word;
   logic [XL_REQS-1:0] raw_ok;
@@ -741,6 +741,7 @@ module tb #(
   int cov_ld[16];
   int cov_cmt_err;
   int cov_raw;
+  int cov_share;  // port pairs marked as reading one word
   int cov_drain_hold;  // reads and writes held for the drain
   int cov_waw;
   int cov_war;
@@ -1480,7 +1481,6 @@ module tb #(
     if (lk_drop !== drop) fail($sformatf("lk_drop %b for tag %0d, model %b", lk_drop, t, drop));
     if (drop) cov_xl_drop++;
     if (m_valid[t]) begin
-      if (lk_age != m_rank(t)) fail($sformatf("lk_age %0d for tag %0d", lk_age, t));
       if (lk_xlane !== m_op_xl[t][o])
         fail($sformatf("lk_xlane %b for tag %0d opnd %0d", lk_xlane, t, o));
       if (m_op_xl[t][o]) begin
@@ -1667,6 +1667,39 @@ module tb #(
       end
       if (rd_age[p*TAG_W+:TAG_W] != m_rank(t))
         fail($sformatf("read port %0d age %0d", p, rd_age[p*TAG_W+:TAG_W]));
+    end
+
+    // SHARED WORDS
+    // Two eligible reads of one word for different operands are marked,
+    // unless a lower port requests the operand of either.
+    for (int p = 0; p < NR; p++) begin
+      for (int q = 0; q < NR; q++) begin
+        int tp, op, tq, oq;
+        int bank_p, row_p, bank_q, row_q;
+        bit twin;
+        bit expect_share;
+        if (!rd_req[p] || !rd_req[q]) continue;
+        tp = rd_tag[p*TAG_W+:TAG_W];
+        op = rd_opnd[p*OPND_W+:OPND_W];
+        tq = rd_tag[q*TAG_W+:TAG_W];
+        oq = rd_opnd[q*OPND_W+:OPND_W];
+        if (m_op_ptr[tp][op] >= m_op_hi[tp][op] || m_op_ptr[tq][oq] >= m_op_hi[tq][oq]) continue;
+        m_map(m_op_reg[tp][op], m_op_ptr[tp][op], bank_p, row_p);
+        m_map(m_op_reg[tq][oq], m_op_ptr[tq][oq], bank_q, row_q);
+        twin = 0;
+        for (int r = 0; r < NR; r++) begin
+          if (!rd_valid[r]) continue;
+          if ((r < p && rd_tag[r*TAG_W+:TAG_W] == tp && rd_opnd[r*OPND_W+:OPND_W] == op) ||
+              (r < q && rd_tag[r*TAG_W+:TAG_W] == tq && rd_opnd[r*OPND_W+:OPND_W] == oq))
+            twin = 1;
+        end
+        expect_share = p != q && !twin && (tp != tq || op != oq) && bank_p == bank_q &&
+            row_p == row_q;
+        if (expect_share) cov_share++;
+        if (rd_share[p*NR+q] !== expect_share)
+          fail($sformatf("read ports %0d and %0d: rd_share %b, model %b", p, q,
+                         rd_share[p*NR+q], expect_share));
+      end
     end
 
     // WRITE PORT STAGES
@@ -3005,6 +3038,7 @@ module tb #(
     // COVERAGE
     $display("issues %0d retires %0d resets %0d grants %0d accepts %0d ordering checks %0d",
              cov_issue, cov_retire, cov_reset, cov_grant, cov_accept, cov_order_checks);
+    $display("port pairs reading one word %0d", cov_share);
     $display("RAW %0d WAW %0d WAR %0d commit errors %0d reserved-entry pushes %0d", cov_raw,
              cov_waw, cov_war, cov_cmt_err, cov_reserved);
     $display("requests held for the restore drain %0d", cov_drain_hold);

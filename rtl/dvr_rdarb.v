@@ -142,32 +142,16 @@ module dvr_rdarb #(
   // Bit q of row p is set when requester q wins over p on p's bank. The
   // cross-lane requests come first, since the two never name one bank.
   // Among ports the wait rank, then the age and then the port number
-  // decide, so every bank keeps exactly one winner. A save ranks as a port
-  // that has not waited and comes after every port, so it loses every tie
-  // and never beats an urgent request.
+  // decide, so every bank has one leading request.
   reg [NREQ*NREQ-1:0] req_beaten;
-  reg [NR-1:0] port_saved;  // a save of the port's bank wins over it
-  reg [NREQ-1:0] req_win;
-  reg [BANKS-1:0] save_open;  // no cross-lane request names the bank
-  reg [BANKS-1:0] save_beaten;
 
   always @* begin : arbitrate
     integer p;
     integer q;
-    integer c;
     reg [TAG_W-1:0] age_p;
     reg [TAG_W-1:0] age_q;
     reg same_bank;
     reg age_first;
-    for (c = 0; c < BANKS; c = c + 1) begin
-      save_open[c] = 1'b1;
-      for (q = NR; q < NREQ; q = q + 1) begin
-        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0]) begin
-          save_open[c] = 1'b0;
-        end
-      end
-    end
-
     req_beaten = {NREQ * NREQ{1'b0}};
     for (p = 0; p < NR; p = p + 1) begin
       age_p = rd_age[p*TAG_W+:TAG_W];
@@ -182,49 +166,64 @@ module dvr_rdarb #(
               (wait_over[p*NR+q] || (wait_even[p*NR+q] && age_first));
         end
       end
-
-      port_saved[p] = 1'b0;
-      for (c = 0; c < BANKS; c = c + 1) begin
-        if (save_req[c] && save_open[c] && req_bank[p*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
-            !urgent[p] && save_age[c*TAG_W+:TAG_W] < age_p) begin
-          port_saved[p] = 1'b1;
-        end
-      end
     end
+  end
 
-    for (p = 0; p < NREQ; p = p + 1) begin
-      req_win[p] = req_valid[p] && !(|req_beaten[p*NREQ+:NREQ]) && !(p < NR && port_saved[p]);
-    end
+  // SAVES
+  // A save ranks as a port that has not waited and comes after every port,
+  // so it loses every tie and never beats an urgent request. It beats the
+  // leading port of its bank exactly when it beats every port there, so it
+  // is applied to the grants last and keeps the late save requests short.
+  reg [BANKS-1:0] save_beaten;
 
+  always @* begin : save_rank
+    integer q;
+    integer c;
     for (c = 0; c < BANKS; c = c + 1) begin
-      save_beaten[c] = !save_open[c];
-      for (q = 0; q < NR; q = q + 1) begin
-        if (rd_req[q] && rd_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
-            (urgent[q] || rd_age[q*TAG_W+:TAG_W] <= save_age[c*TAG_W+:TAG_W])) begin
+      save_beaten[c] = 1'b0;
+      for (q = 0; q < NREQ; q = q + 1) begin
+        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
+            (q >= NR || urgent[q] || rd_age[q*TAG_W+:TAG_W] <= save_age[c*TAG_W+:TAG_W])) begin
           save_beaten[c] = 1'b1;
         end
       end
     end
   end
 
+  wire [BANKS-1:0] save_take = save_req & ~save_beaten;
+
   // SHARED READS
-  // A port that reads the word of its bank's winning port, for another
-  // operand, is granted with it and served by the same bank read.
-  reg [NR-1:0] port_share;
+  // A port is granted when the leading request of its bank is the port
+  // itself or a port that rd_share marks as reading its word for another
+  // operand. That holds when no requester outside this group beats every
+  // member of it, which needs no grant of another port first.
+  reg [NR*NREQ-1:0] port_lost;  // bit r of row p: requester r beats p's group
+  reg [NR-1:0] port_grant;
 
   always @* begin : share
     integer p;
+    integer q;
+    integer r;
     for (p = 0; p < NR; p = p + 1) begin
-      port_share[p] = rd_req[p] && |(req_win[NR-1:0] & rd_share[p*NR+:NR]);
+      for (r = 0; r < NREQ; r = r + 1) begin
+        port_lost[p*NREQ+r] = req_beaten[p*NREQ+r];
+        for (q = 0; q < NR; q = q + 1) begin
+          if (q != p && rd_share[p*NR+q] && rd_req[q] && !req_beaten[q*NREQ+r]) begin
+            port_lost[p*NREQ+r] = 1'b0;
+          end
+        end
+      end
+      port_grant[p] = rd_req[p] && !(|port_lost[p*NREQ+:NREQ]) &&
+          !save_take[rd_bank[p*BANK_W+:BANK_W]];
     end
   end
 
-  wire [NREQ-1:0] req_grant = req_win | {{XL_REQS{1'b0}}, port_share};
+  wire [NREQ-1:0] req_grant = {xl_req, port_grant};
 
-  assign save_win = save_req & ~save_beaten & {BANKS{rst_n}};
+  assign save_win = save_take & {BANKS{rst_n}};
 
-  assign rd_grant = (req_grant[NR-1:0] | rd_drop) & {NR{rst_n}};
-  assign xl_grant = req_win[NREQ-1:NR] & {XL_REQS{rst_n}};
+  assign rd_grant = (port_grant | rd_drop) & {NR{rst_n}};
+  assign xl_grant = xl_req & {XL_REQS{rst_n}};
 
   always @* begin : wait_count
     integer p;
@@ -248,8 +247,8 @@ module dvr_rdarb #(
   end
 
   // STAGE 1 BANK GRANTS
-  // A bank won by a save is read for the undo log and steers no port. A
-  // sharer reads the winner's row, so the winners alone set the rows.
+  // A bank won by a save is read for the undo log and steers no port. Every
+  // request granted on a bank names one row.
   reg [BANKS-1:0] s1_save_reg;
   reg [BANKS-1:0] s1_bank_valid_reg;
   reg [BANKS-1:0] s1_bank_valid_next;
@@ -265,7 +264,7 @@ module dvr_rdarb #(
         integer p;
         s1_bank_row_next[b*ROW_W+:ROW_W] = {ROW_W{save_win[b]}} & save_row[b*ROW_W+:ROW_W];
         for (p = 0; p < NREQ; p = p + 1) begin
-          hit[p] = req_win[p] && req_bank[p*BANK_W+:BANK_W] == BANK_ID;
+          hit[p] = req_grant[p] && req_bank[p*BANK_W+:BANK_W] == BANK_ID;
           if (hit[p]) begin
             s1_bank_row_next[b*ROW_W+:ROW_W] = s1_bank_row_next[b*ROW_W+:ROW_W] |
                 req_row[p*ROW_W+:ROW_W];

@@ -195,25 +195,23 @@ module dvr_rdarb #(
   // SHARED READS
   // A port is granted when the leading request of its bank is the port
   // itself or a port that rd_share marks as reading its word for another
-  // operand. That holds when no requester outside this group beats every
-  // member of it, which needs no grant of another port first.
-  reg [NR*NREQ-1:0] port_lost;  // bit r of row p: requester r beats p's group
+  // operand. The lead needs no save term, since a save that wins the bank
+  // clears every port grant there last.
+  reg [NR-1:0] port_lead;
+  reg [NR*NR-1:0] port_group;  // bit q of row p: port q's lead grants p
   reg [NR-1:0] port_grant;
 
   always @* begin : share
     integer p;
     integer q;
-    integer r;
     for (p = 0; p < NR; p = p + 1) begin
-      for (r = 0; r < NREQ; r = r + 1) begin
-        port_lost[p*NREQ+r] = req_beaten[p*NREQ+r];
-        for (q = 0; q < NR; q = q + 1) begin
-          if (q != p && rd_share[p*NR+q] && rd_req[q] && !req_beaten[q*NREQ+r]) begin
-            port_lost[p*NREQ+r] = 1'b0;
-          end
-        end
+      port_lead[p] = rd_req[p] && !(|req_beaten[p*NREQ+:NREQ]);
+      for (q = 0; q < NR; q = q + 1) begin
+        port_group[p*NR+q] = (q == p) || rd_share[p*NR+q];
       end
-      port_grant[p] = rd_req[p] && !(|port_lost[p*NREQ+:NREQ]) &&
+    end
+    for (p = 0; p < NR; p = p + 1) begin
+      port_grant[p] = rd_req[p] && |(port_lead & port_group[p*NR+:NR]) &&
           !save_take[rd_bank[p*BANK_W+:BANK_W]];
     end
   end

@@ -224,6 +224,14 @@ arbitrated as a read of its operand's next group would be: it waits for that
 group's RAW readiness (for nothing when the operand is read to its end) and
 for its bank, within the same 2 x NR bound, and is then granted and dropped.
 
+Reads of one bank word for different operands in one cycle share one bank
+read. When the request that wins the bank is a read port's, every other
+eligible read port request of the same bank and row is granted in the same
+cycle, as long as no lower port requests its operand, and each of them gets
+the word with the same merge of queued writes three cycles later. The
+sharers do not change which request wins, so age priority, the 2 x NR bound
+and the chaining rule hold as before.
+
 Write ports (NW of them) and the load port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -646,13 +654,18 @@ Requests that meet
   which the writer keeps by using one port.
 - Two writes to one bank in one cycle: one is accepted, oldest instruction
   first, then lower port number, then the load transfer buffer.
-- Two reads of one bank in one cycle: one is granted, first the cross-lane
+- Two reads of one bank in one cycle: one wins, first the cross-lane
   port's request, then a request that has waited NR cycles (longest wait
   first), then the oldest instruction, then the lower port number, then a
   save of the undo log.
+- Two or more read port requests of one bank and row in one cycle, for
+  different operands: when one of them wins the bank, the others are
+  granted with it and take the same bank read. They may belong to one
+  instruction (vs1 and vs2 of one register) or to several (a store and the
+  next FMA reading one accumulator group).
 - Two read requests of one operand and group in one cycle: they need the
-  same bank, so the lower port is granted first and the other request is
-  refused with ERR_ORDER once the pointer has moved. A requester reads an
+  same word but never share it. The lower port is granted first and the
+  other request is refused with ERR_ORDER once the pointer has moved. A requester reads an
   operand through one port at a time.
 - A read request waiting on a hazard holds its port. A requester must not
   fill every port it owns with such requests while an older instruction's read
@@ -679,9 +692,12 @@ checks one.
 Performance events
 ------------------
 
-Every performance output is a one-cycle pulse.
+Every performance output is a one-cycle pulse. The three read events come
+from flops and show in the cycle after the cycle they count, so they stay
+out of the grant path.
 
-- ``m_perf_rd_grant[p]``: port p was granted a valid read.
+- ``m_perf_rd_grant[p]``: port p was granted a valid read. A read granted
+  with another port's read of its word counts as a grant.
 - ``m_perf_rd_conflict[p]``: port p held an eligible read that was not
   granted because another request won its bank.
 - ``m_perf_rd_hazard[p]``: port p held a read that RAW or a pending restore

@@ -128,17 +128,48 @@ exactly when it closes the group of s that holds that word.
 1. Arbitration (cycle t). Each bank grants one of the eligible requests that
    map to it: first an urgent request (one that has waited NR cycles), the
    longest wait first, then the lowest age rank, then the lower port number.
-   A refused request (``rd_drop``) is granted at once and takes no bank.
+   The ports that ``rd_share`` marks as reading the winning port's word are
+   granted with it. A refused request (``rd_drop``) is granted at once and
+   takes no bank.
 2. Bank read (t + 1). The granted row is read from the bank, whose output is
    registered, and ``dvr_wrbuf`` returns the byte overlay of every queued
    write to that row, merged in queue order. The overlay is registered.
 3. Port alignment (t + 2). The bank word is merged with the overlay and
-   steered to the granted port, into the response flop. The response is valid
-   in t + 3.
+   steered to every requester granted on that bank, into the response flops.
+   Each requester carries its granted bank through the stages for this. The
+   response is valid in t + 3.
 
-A bank read of the row being written in the same cycle returns the old word,
-and the overlay includes the queue head that is being written in that cycle,
-so the read sees it.
+Shared reads
+~~~~~~~~~~~~
+
+Two ports often want one word in one cycle. In the chained stream the store
+and the next FMA both read the accumulator group that the last FMA has just
+closed, so both turn eligible on one acceptance pulse. Before, one of them
+lost the bank to the other. Now the lookup marks every pair of ports whose
+requests select the same bank and row for different operands
+(``rd_share``), and the arbiter grants a marked port whenever the port it
+is paired with wins the bank. The winner is picked exactly as before, so the
+priority, the 2 x NR bound and the chaining rule are those of the winner,
+and a sharer's wait only ends earlier.
+
+- A request whose operand a lower port also requests is marked with no
+  port. Two reads of one operand thus never share, and the higher one is
+  refused with ERR_ORDER once the pointer has moved, as before.
+- Only read ports share. A cross-lane request or a save that wins a bank
+  takes it alone.
+- Sharers read the word that the winner reads, with the same overlay of the
+  queued writes. Two eligible reads of one word in one cycle expect the same
+  value, because a writer between them in program order would still be
+  held by WAR on the older read and would keep the younger one ineligible.
+
+The pair flags compare the selected bank and row of two ports, which come
+from the same operand flops as the request, and the operand fields of the
+two requests, beside the arbitration. Each bank's leading port is found as
+before, and a port is granted when the lead is the port itself or one of
+its partners, which adds an AND-OR after the arbitration. A save beats the
+leading port of its bank exactly when it beats every port there, so the
+lead is found without the saves, and the save request, which arrives late
+from the write queues, enters each port's grant in its last AND.
 
 Write path
 ----------
@@ -469,9 +500,11 @@ build                                  granted  RAW loaded  RAW accumulator  con
 =====================================  =======  ==========  ===============  ========  =======
 cross-lane request stage               85.6%    3,296       1,971            3,033     585
 write port stages, saves in the write  84.8%    3,582       2,275            2,865     760
+shared bank reads                      86.2%    3,397       3,468            991       733
 =====================================  =======  ==========  ===============  ========  =======
 
-We traced every ungranted requesting cycle of the second build.
+We traced every ungranted requesting cycle of the second build, and the
+third as far as the shared reads changed it.
 
 - RAW on the loaded operand (3,582 cycles). In 3,251 of them the return
   that the FMA waits for is due at the load unit and its tag may enter the
@@ -487,7 +520,7 @@ We traced every ungranted requesting cycle of the second build.
   336 its result is still in the FMA's four cycles, and in 515 it entered
   the write port stage in that cycle, which is the specified acceptance one
   cycle after the handshake. In 628 the result waits in the FMA unit for
-  write port 0. We have not traced those to a rule.
+  write port 0, which the third build traces below.
 - Bank conflicts (2,865 cycles). 1,336 are lost to the store's port, whose
   tag is older. The store and the next FMA's accumulator read v16 behind the
   same FMA writes, so both turn eligible on one acceptance pulse. 1,529 are
@@ -502,6 +535,31 @@ We traced every ungranted requesting cycle of the second build.
   4,043) load tag 4 was refused with four free entries, two kept for the
   oldest open FMA, one for an older load and one for an older FMA.
 
+With shared bank reads (third row) the store and the next FMA take the
+accumulator group together, and 48,818 grants of 57,540 requesting cycles
+became 49,139 of 56,995. The figure moves little, because the stream is
+still bound by the load port (254 iterations completed in the window
+before, 255 after). The FMA now reaches the accumulator group sooner and
+waits there on RAW instead.
+
+- Bank conflicts (991 cycles). None is lost to a read of the same word, a
+  save or the cross-lane port. The winner is the store's read of an older
+  tag (565), a read of an older FMA (781) or a lower port of the same FMA
+  (210). A cycle counts twice when the winner shares its word with another
+  port, so the three add up to more than 991.
+- RAW on the accumulator (3,468 cycles). In 1,407 of them the write that
+  closes the group is ready in the FMA unit and not yet taken by write
+  port 0, and in 1,341 of those it is the closing half of a split result.
+  The testbench's FMA unit sends 10% of its results as two writes, the
+  second one to three cycles after the first, and queues the second behind
+  the results that followed. Write port 0 takes one write per cycle and was
+  ready in all but 4 of the 1,407 cycles. In 602 the write is taken in that
+  cycle, which is the specified path to the acceptance pulse, and in the
+  others the unit offers a later group's result (728) or the first half of
+  another split result (77). This is the cause of the 628 cycles of the
+  second build as well. It lies in the stream's FMA unit, not in the block,
+  and the stream stays as it is.
+
 We tried a keep rule in which an open instruction other than the oldest
 keeps an entry only once it has taken a return into the buffer (design
 review finding T3). It raised the figure to 86.0% at seed 1 and from 84.7%
@@ -512,6 +570,50 @@ kept more for older loads did no better (85.6% and 85.2% at seed 1). The
 gain does not reach the target and would cost an interface change, so the
 rule stays as it is. The remaining loss is the stream's order of returns
 through a single load port.
+
+Paths that do not start at a flop
+---------------------------------
+
+A read port's ready is its grant, and the specification has the grant
+depend on the request of the same cycle, so the read request crosses the
+scoreboard and lane 0's arbiter to ``s_rd_ready`` without a flop. The
+table gives each such signal between units. The figures come from one flat
+synthesis of the large build (``make synth SYNTH_KEEP=``) at the slow
+corner, with requests arriving at 651 ps and outputs required at 1,643 ps
+(the 911 ps output budget and 50 ps of uncertainty before the 2,604 ps
+edge). The share is the time from launch to arrival over the period.
+
+=====================  ==================  =====================  =====================  ========  =======  ======
+signal                 from, to            launch                 capture                slack     arrival  share
+=====================  ==================  =====================  =====================  ========  =======  ======
+lookup outputs         dvr_chain to        read request at the    lane 0's grant, and               1,281    24.2%
+                       every dvr_lane      port, 651 ps, through  every lane's stage 1
+                                           the operand select     and wait flops
+``rd_grant``           lane 0's dvr_rdarb  the same requests,     ``s_rd_ready``,        -170.9    1,814    44.6%
+                       to dvr_top,         through the            required at 1,643 ps
+                       dvr_chain and       arbitration
+                       dvr_xlane
+``rd_grant``           as above            as above               operand pointer and    -27.3
+                                                                  next-group flops of
+                                                                  ``dvr_slots``
+``save_req``           dvr_undo to         write queue pointers   ``s_rd_ready``,        +86.8     1,556    59.7%
+                       dvr_rdarb, in the   of the lane, at the    through the grant's
+                       lane                clock edge             last AND
+=====================  ==================  =====================  =====================  ========  =======  ======
+
+Times are in picoseconds. The lookup outputs are ``rd_req``, ``rd_drop``,
+``rd_bank``, ``rd_row``, ``rd_age`` and ``rd_share``. The reports give only
+the slack of the path into the ``dvr_slots`` flops, since it is not among
+the 500 worst endpoints.
+
+The read request to ``s_rd_ready`` takes 1,162 ps against a budget of
+992 ps and misses by 170.9 ps. Before the shared reads it missed by
+16.6 ps on the baseline run of the same target. Of the 1,162 ps, the
+operand select and the fan-out of ``rd_req`` to the eight lanes take
+630 ps, and the arbitration with the shared grant takes the rest. The
+read performance events no longer end these paths, since they come from
+flops a cycle later, and the queue pointers reach no output with negative
+slack.
 
 Unit ports
 ----------
@@ -610,6 +712,9 @@ rd_hazard             out   NR                 valid, no error, RAW not clear
 rd_bank               out   NR x BANK_W        bank of the operand's next group
 rd_row                out   NR x ROW_W         row of the operand's next group
 rd_age                out   NR x 3             age rank of the tag
+rd_share              out   NR x NR            bit q of row p: port q reads
+                                               port p's word for another
+                                               operand
 rd_grant              in    NR                 lane 0's grants (rd_req or
                                                rd_drop)
 xl_tag                in    3                  top's s_xl_tag
@@ -624,7 +729,6 @@ lk_base               out   REG_W
 lk_eew                out   3
 lk_emul               out   2
 lk_frac               out   2
-lk_age                out   3
 raw_tag               in    3                  from dvr_xlane
 raw_word              in    2 x WORD_W
 raw_ok                out   2                  word clear of RAW and tag not held
@@ -825,12 +929,12 @@ rd_err_code           in    NR x 4
 rd_bank               in    NR x BANK_W
 rd_row                in    NR x ROW_W
 rd_age                in    NR x 3
+rd_share              in    NR x NR          same-word port pairs
 rd_grant              out   NR               grants, stage 1
 xl_req                in    2                from dvr_xlane, requesters NR and
                                              NR + 1
 xl_bank               in    2 x BANK_W
 xl_row                in    2 x ROW_W
-xl_age                in    3                not used, the requests win outright
 xl_grant              out   2                always xl_req, stage 1
 xl_rd_data            out   2 x 64           merged word, t + 3, no valid
 save_req              in    BANKS            save picked by dvr_undo for the

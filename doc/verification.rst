@@ -56,7 +56,8 @@ Unit tests
      - depths 16 and 32 (flops), 64 and 256 (macros)
    * - dvr_rdarb
      - grants, priority, the 2 x NR bound, bypass merge, latency, drops, reset
-       in mid-traffic
+       in mid-traffic, ports granted together on one word for different
+       operands and kept apart for one operand
      - all five
    * - dvr_wrbuf
      - bank picks, queue order, bypass overlay, transfer buffer arrival order
@@ -66,9 +67,9 @@ Unit tests
      - all five
    * - dvr_chain
      - every issue error, body ranges, byte enables, RAW, WAR and WAW
-       ordering, RAW readiness flops, transfer-buffer flags and load tag
-       readiness, protocol errors, commit, retire and reset, against an SV
-       model of the specification
+       ordering, RAW readiness flops, same-word port pairs, transfer-buffer
+       flags and load tag readiness, protocol errors, commit, retire and
+       reset, against an SV model of the specification
      - all five
    * - dvr_undo
      - saves, reservations, commit release, kill and fault rollback with the
@@ -118,6 +119,11 @@ r1_transfer_buffer    design review R1: younger load returns fill the
 r5_partial_return     design review R5: a group returned in two parts
 r6_element0           design review R6 and S5: element-0 operands, vl = 0
 stride_conflict       register strides 1, 2, 4 and 8 read on every port
+shared_read           two ports read one group in one cycle, for two
+                      instructions or two operands of one, alone or behind
+                      an older writer, and are granted together with one
+                      word, on the writer's acceptance pulse when there is
+                      one
 waw_shared_port       design review S2: a younger write waits on WAW behind
                       an older write through the same port
 errors                every issue error and protocol error built so far
@@ -394,8 +400,9 @@ dvr_chain_chk      tags in order, head and window, retire only when
                    for eligible requests, oldest open load progresses, load
                    tag readiness rule, buffer flags one cycle behind and a
                    return leaves only with its flag set
-dvr_rdarb_chk      one grant per bank, priority order, 2 x NR bound,
-                   response latency
+dvr_rdarb_chk      one winner per bank, priority order, 2 x NR bound,
+                   response latency, every port marked as reading the
+                   winner's word granted with it and given the same data
 dvr_wrbuf_chk      queue bounds, one accept per bank, arrival order within a
                    (tag, group), the oldest-tag nominee of each bank, a flag
                    only on an entry held or pushed the cycle before, a clear
@@ -405,8 +412,10 @@ dvr_chaining_chk   RAW eligibility recomputed from the slot state, so a read
                    is eligible in the cycle after its producer's closing
                    write is accepted, and an eligible read that is not
                    granted lost its bank to an older, urgent or lower-port
-                   request
-dvr_lane_chk       bank rows in range, grants and accepts only on request
+                   request, and a read of a word that a granted read of
+                   another operand takes is granted too
+dvr_lane_chk       bank rows in range, grants and accepts only on request,
+                   one row per bank among the granted reads
 dvr_ram_chk        no unknown address or enable, addresses in range
 dvr_undo_chk       free bitmap and counts agree, one entry per (tag, group),
                    no save lost, drain youngest first in each sub-log,

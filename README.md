@@ -52,6 +52,8 @@ Release 1.0 contains every feature below, built and tested:
   cycles after grant. The read grant holds only an operand select of flops,
   the bank, the RAW flag and the per-bank priority. A read with a wrong group
   is granted as a read of its operand's next group and refused afterwards.
+  Ports that read one word for different operands in one cycle are granted
+  together from one bank read.
 - A port stage at every write port (`dvr_wrport`): two pool entries and one
   kept for the oldest instruction with open destination groups, ready from
   flops, one write per cycle per port, every check from flops, and

@@ -136,11 +136,11 @@ each run in `dv/tb/tests.txt`), on the run named in the last column.
 
 | figure | target | large | small | run |
 | --- | --- | --- | --- | --- |
-| bank-conflict stalls of read requests, random mix | at most 15% | 8.5% | 10.5% | `tb/random/<build>/1` |
-| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32, 20,000 cycles after warm-up | at least 90% (large) | 84.8% (missed) | 59.9% | `tb/chain_stream/<build>/1` |
+| bank-conflict stalls of read requests, random mix | at most 15% | 7.5% | 9.4% | `tb/random/<build>/1` |
+| FMA read ports granted in the cycles they request, chained vle32, vfmacc.vv, vse32 stream, LMUL 8, SEW 32, 20,000 cycles after warm-up | at least 90% (large) | 86.2% (missed) | 62.3% | `tb/chain_stream/<build>/1` |
 | eligible read granted within 2 x NR cycles | always | asserted | asserted | every top-level run (bound checkers); `tb/xlane_bound/elen32/1` against a full-rate gather |
 | dependent read granted within one cycle of its producer's write being accepted, unless an older request holds the bank | always | asserted | asserted | every top-level run (`dvr_chaining_chk`) |
-| dependent reads granted in their first eligible cycle, random mix | | 78% | 77% | `tb/random/<build>/1` |
+| dependent reads granted in their first eligible cycle, random mix | | 86% | 81% | `tb/random/<build>/1` |
 | rollback done within live entries / BANKS + 6 cycles of the kill | always | 3 cycles | 3 cycles | every top-level run with a kill (`PERF rollback` lines) |
 | restore drain, longest of a run | no target | 8 cycles | 8 cycles | `tb/crowded_rollback/<build>/1` |
 | issue ready again after a kill with eight restores in one sub-log | no target | 4 cycles | 6 cycles | `tb/crowded_rollback/<build>/1` |
@@ -149,8 +149,8 @@ each run in `dv/tb/tests.txt`), on the run named in the last column.
 | writes of one write port, no hazards | one per cycle | asserted | asserted | `tb/wrport_stream/<build>/1` |
 
 The conflict rate is the sum of the conflict pulses over the sum of grant and
-conflict pulses. At the edge points the random mix gives 18.2% (one lane,
-two banks), 19.7% (16 lanes, four banks, eight read ports) and 5.1% (ELEN 32,
+conflict pulses. At the edge points the random mix gives 17.0% (one lane,
+two banks), 17.9% (16 lanes, four banks, eight read ports) and 5.2% (ELEN 32,
 three read ports). Register strides of 1, 2 and 4 read on all eight ports of
 the large build give no conflict, and a stride of 8 gives 15.8%
 (`tb/stride_conflict/large/1`). At one lane the gather takes 1,319 windows in
@@ -159,35 +159,36 @@ the large build give no conflict, and a stride of 8 gives 15.8%
 
 ### The chained stream
 
-At the large build the FMA read ports are granted in 48,818 of the 57,540
-cycles they request (84.8%, `tb/chain_stream/large/1`, which prints the
+At the large build the FMA read ports are granted in 49,139 of the 56,995
+cycles they request (86.2%, `tb/chain_stream/large/1`, which prints the
 breakdown). The ports for the loaded operand and the accumulator always have
 a read queued, so the figure follows the stream's throughput, and that is
-bound by the load port, which carried 16,256 returns in 20,000 cycles at one
-return per cycle. We traced every ungranted cycle:
+bound by the load port at one return per cycle. Reads of one word for two
+operands now share one bank read, so the store and the next FMA no longer
+lose the accumulator group to each other (bank conflicts fell from 2,865 to
+991 cycles). The ungranted cycles are:
 
-- RAW on the loaded operand (3,582 cycles). In 3,251 of them the return the
-  FMA needs is already due at the load unit and its tag may enter the
-  transfer buffer, but the unit offers another ready tag's return, because
-  it picks among them at random. The FMA reads the oldest load's groups in
-  order. This is the stream's, not the block's.
-- RAW on the accumulator (2,275). 796 cycles wait for the previous FMA to
-  read its operands (669 of them behind its loaded operand), 336 are the FMA
-  latency of four, 515 are the cycle between a write's handshake and its
-  acceptance, and 628 are a result waiting in the FMA unit for its write
-  port, which we have not traced to a cause.
-- Bank conflicts (2,865). 1,336 are lost to the store's older reads of the
-  same register, which become eligible on the same acceptance pulse, and
-  1,529 between FMA ports at the age order and the bank map. None is lost
-  to a save.
+- RAW on the loaded operand (3,397 cycles). The return the FMA needs is
+  mostly due at the load unit, which offers another ready tag's return,
+  because it picks among them at random. This is the stream's, not the
+  block's.
+- RAW on the accumulator (3,468). In 1,341 of them the group's closing
+  write is the second half of a split FMA result, which the testbench's FMA
+  unit sends one to three cycles after the first half and queues behind
+  later results on its one write port. Write port 0 was ready in all but 4
+  of those cycles. This accounts for the 628 untraced cycles of the
+  previous release as well.
+- Bank conflicts (991), all lost to older reads of other words or to a
+  lower port at equal age, none to a save or the cross-lane port.
 
-The load port refused 760 offers, each of a tag whose free entries were kept
-for older open instructions that never use the load port. A change that
+The load port refused 733 offers (760 before). In the earlier trace every
+refusal was of a tag whose free entries were kept for older open
+instructions that never use the load port. A change that
 keeps entries only for instructions that have returned a group gained 1.2
 and 1.6 points at two seeds and was reviewed and not taken
-(`doc/design_review.rst`, keep-rule trial). Before this release the figure
-was 85.6%. The port stages move a write's acceptance one cycle past its
-handshake, which the accumulator's RAW now waits for.
+(`doc/design_review.rst`, keep-rule trial). The figure was 84.8% before
+the shared reads and 85.6% before the write port stages, which move a
+write's acceptance one cycle past its handshake.
 
 ### Synthesis and timing
 
@@ -216,8 +217,8 @@ The worst path of each kind at the large build:
 | issue request into the cross-lane written flag (`s_iss_vsew` to `op_written_reg`) | -216.7 ps |
 | kill and commit flops into the write queues | -189.6 ps |
 | cross-lane request to `s_xl_ready` | -43.6 ps |
-| read request to `s_rd_ready` | -16.6 ps |
-| queue pointer to a performance event (`m_perf_rd_grant`) | -16.5 ps |
+| read request to `s_rd_ready`, with the shared reads | -170.9 ps |
+| queue pointer to `s_rd_ready` (the read events now leave flops) | +86.8 ps |
 | scoreboard head into the write buffer | +63.3 ps |
 | scoreboard into the transfer buffer | +71.1 ps |
 | load return to `s_ld_ready` | +132.6 ps |
@@ -346,7 +347,7 @@ Each line is a missed target, a check that is not met, or a test listed in
   because no destination there needs more entries than a sub-log holds. It
   runs at the narrow build (one lane, 16 banks, eight undo words).
 - The random mix stalls more than 15% of read requests on bank conflicts at
-  two edge points: 18.2% at one lane with two banks and 19.7% at 16 lanes
+  two edge points: 17.0% at one lane with two banks and 17.9% at 16 lanes
   with four banks and eight read ports (`tb/random/lane1/1`,
   `tb/random/wide/1`). The shipped builds stay under it. Two banks, or four
   banks for eight ports, leave few banks per port.

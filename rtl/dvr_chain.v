@@ -455,8 +455,8 @@ module dvr_chain #(
       wire [PTR_W-1:0] lo = op_lo_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
-      reg [ERR_W-1:0] code;
-      reg [ERR_W-1:0] late_code;
+      reg  [ERR_W-1:0] code;
+      reg  [ERR_W-1:0] late_code;
 
       always @* begin
         if (!valid_reg[tag]) begin

@@ -56,6 +56,25 @@ module dvr_order_props #(
     tb_group,
     tb_last,
     retire,
+    tb_valid,
+    tb_flag,
+    head_tag,
+    slot_expected,
+    slot_valid,
+    slot_committed,
+    vd_en,
+    vd_base,
+    vd_lo,
+    vd_hi,
+    vd_closed,
+    op_en_all,
+    op_base_all,
+    op_hi_all,
+    op_ptr_all,
+    op_word_all,
+    op_after_all,
+    op_ready_all,
+    op_end_all,
     watch_word,
     watch_tag,
     watch_opnd,
@@ -88,6 +107,7 @@ module dvr_order_props #(
   localparam integer LOG_DLEN = $clog2(DLEN);
   localparam integer FULL_W = REG_W + WPR_W + PTR_W + 1;  // word address without wrap
   localparam integer CNT_W = 4;
+  localparam integer NOPS = NSLOT * NOPND;
 
   input logic clk;
   input logic rst_n;
@@ -126,6 +146,27 @@ module dvr_order_props #(
   input logic [TB_DEPTH*GRP_W-1:0] tb_group;
   input logic [TB_DEPTH-1:0] tb_last;
   input logic [NSLOT-1:0] retire;  // slots the scoreboard frees now
+  input logic [TB_DEPTH-1:0] tb_valid;
+  input logic [TB_DEPTH-1:0] tb_flag;  // registered clear flags of the buffer entries
+
+  // SCOREBOARD STATE, FOR THE AUXILIARY INVARIANTS
+  input logic [TAG_W-1:0] head_tag;
+  input logic [TAG_W-1:0] slot_expected;
+  input logic [NSLOT-1:0] slot_valid;
+  input logic [NSLOT-1:0] slot_committed;
+  input logic [NSLOT-1:0] vd_en;
+  input logic [NSLOT*REG_W-1:0] vd_base;
+  input logic [NSLOT*PTR_W-1:0] vd_lo;
+  input logic [NSLOT*PTR_W-1:0] vd_hi;
+  input logic [NSLOT*NGRP-1:0] vd_closed;
+  input logic [NOPS-1:0] op_en_all;
+  input logic [NOPS*REG_W-1:0] op_base_all;
+  input logic [NOPS*PTR_W-1:0] op_hi_all;
+  input logic [NOPS*PTR_W-1:0] op_ptr_all;
+  input logic [NOPS*WORD_W-1:0] op_word_all;
+  input logic [NOPS*WORD_W-1:0] op_after_all;
+  input logic [NOPS-1:0] op_ready_all;
+  input logic [NOPS-1:0] op_end_all;
   input logic [WORD_W-1:0] watch_word;
   input logic [TAG_W-1:0] watch_tag;
   input logic [OPND_W-1:0] watch_opnd;
@@ -447,10 +488,21 @@ module dvr_order_props #(
   end
 
   // HAZARDS
+  // The proof checks the reads of each cycle in that cycle, so that its
+  // induction step needs no extra cycle for the sampled form.
+`ifdef FORMAL
+  always @* begin
+    if (rst_n) begin
+      a_read_raw : assert (!read_raw_bad);
+      a_read_war : assert (!read_war_bad);
+    end
+  end
+`else
   a_read_raw :
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !read_raw_bad);
   a_read_war :
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !read_war_bad);
+`endif
   a_write_waw :
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !write_waw_bad);
   a_write_war :
@@ -465,6 +517,209 @@ module dvr_order_props #(
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF (rd_watch & (rd_watch - 1'b1)) == '0);
   a_issue_free_slot :
   assert property (@(posedge clk) disable iff `DVR_PROPS_OFF !iss_fire || !inflight_q[expected_q]);
+
+  // AUXILIARY INVARIANTS
+  // The step of the induction needs the shadow tied to the slot registers.
+  // They hold for every watched choice, so the simulations check them too.
+  logic [TAG_W+OPND_W-1:0] watch_op;
+  logic aux_slots;
+  logic aux_age;
+  logic aux_body;
+  logic aux_dest;
+  logic aux_operand;
+  logic aux_ready;
+  logic aux_war;
+  logic aux_buffer;
+
+  assign watch_op = {watch_tag, watch_opnd};
+
+  function automatic logic [WORD_W-1:0] wrap_word(input logic [REG_W-1:0] base,
+                                                  input logic [PTR_W-1:0] group);
+    wrap_word = WORD_W'((FULL_W'(base) << WPR_W) + FULL_W'(group));
+  endfunction
+
+  // Kill in flight: the slots are freed, the shadow follows a cycle later
+  always_comb begin
+    if (kill_valid) begin
+      aux_slots = slot_valid == (inflight_q & ~kill_set) && slot_expected == kill_tag &&
+          inflight_q[kill_tag];
+      for (int s = 0; s < NSLOT; s++) begin
+        if (inflight_q[s] && kill_set[s] == older(expected_q, TAG_W'(s), kill_tag)) begin
+          aux_slots = 1'b0;
+        end
+      end
+    end else begin
+      aux_slots = slot_valid == inflight_q && slot_expected == expected_q;
+    end
+    if ((slot_committed & slot_valid) != (committed_q & slot_valid)) begin
+      aux_slots = 1'b0;
+    end
+  end
+
+  // Age order: head is in flight, every slot in flight lies between head
+  // and the expected tag, and commits come oldest first
+  always_comb begin
+    aux_age = slot_valid == '0 || slot_valid[head_tag];
+    for (int s = 0; s < NSLOT; s++) begin
+      for (int t = 0; t < NSLOT; t++) begin
+        if (inflight_q[s] && inflight_q[t] && older(expected_q, TAG_W'(s), TAG_W'(t)) &&
+            committed_q[t] && !committed_q[s]) begin
+          aux_age = 1'b0;
+        end
+      end
+      if (slot_valid[s] && slot_expected != head_tag &&
+          TAG_W'(TAG_W'(s) - head_tag) >= TAG_W'(slot_expected - head_tag)) begin
+        aux_age = 1'b0;
+      end
+      if (inflight_q[s] && expected_q != head_tag &&
+          TAG_W'(TAG_W'(s) - head_tag) >= TAG_W'(expected_q - head_tag)) begin
+        aux_age = 1'b0;
+      end
+    end
+  end
+
+  // Closed flags: every group outside the body is closed, and a body stays
+  // inside the register file
+  always_comb begin
+    logic [REG_W-1:0] base;
+    logic [PTR_W-1:0] lo;
+    logic [PTR_W-1:0] hi;
+    aux_body = 1'b1;
+    for (int s = 0; s < NSLOT; s++) begin
+      base = vd_base[s*REG_W+:REG_W];
+      lo = vd_lo[s*PTR_W+:PTR_W];
+      hi = vd_hi[s*PTR_W+:PTR_W];
+      if (slot_valid[s] && vd_en[s] && lo < hi &&
+          (FULL_W'(base) << WPR_W) + FULL_W'(hi) > FULL_W'(NWORD)) begin
+        aux_body = 1'b0;
+      end
+      for (int g = 0; g < NGRP; g++) begin
+        if (slot_valid[s] && !vd_closed[s*NGRP+g] && !(vd_en[s] && g >= lo && g < hi)) begin
+          aux_body = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Watched word in every destination: the shadow's writers and closed bits
+  always_comb begin
+    logic [REG_W-1:0] base;
+    logic [FULL_W-1:0] offset;
+    logic in_body;
+    aux_dest = 1'b1;
+    for (int s = 0; s < NSLOT; s++) begin
+      base = vd_base[s*REG_W+:REG_W];
+      offset = watch_full - (FULL_W'(base) << WPR_W);
+      in_body = vd_en[s] && watch_full >= (FULL_W'(base) << WPR_W) &&
+          offset >= FULL_W'(vd_lo[s*PTR_W+:PTR_W]) && offset < FULL_W'(vd_hi[s*PTR_W+:PTR_W]);
+      if (inflight_q[s] && (vd_reg_q[s] != base || writes[s] != in_body ||
+                            (in_body && closed[s] != vd_closed[s*NGRP+GRP_W'(offset)]) ||
+                            (!in_body && !closed[s]))) begin
+        aux_dest = 1'b0;
+      end
+    end
+  end
+
+  // Watched operand: its pointer, range and cached maps and flags
+  always_comb begin
+    aux_operand = 1'b1;
+    if (inflight_q[watch_tag] && op_en_all[watch_op] != op_en) begin
+      aux_operand = 1'b0;
+    end
+    if (inflight_q[watch_tag] && op_en) begin
+      if (op_base_all[watch_op*REG_W+:REG_W] != op_base_q ||
+          op_ptr_all[watch_op*PTR_W+:PTR_W] != op_next_q ||
+          op_hi_all[watch_op*PTR_W+:PTR_W] != op_hi_q || op_next_q > op_hi_q ||
+          (FULL_W'(op_base_q) << WPR_W) + FULL_W'(op_hi_q) > FULL_W'(NWORD) ||
+          op_end_all[watch_op] != (op_next_q >= op_hi_q)) begin
+        aux_operand = 1'b0;
+      end
+      if (op_next_q < op_hi_q &&
+          op_word_all[watch_op*WORD_W+:WORD_W] != wrap_word(op_base_q, op_next_q)) begin
+        aux_operand = 1'b0;
+      end
+      if (op_next_q + 1'b1 < op_hi_q &&
+          op_after_all[watch_op*WORD_W+:WORD_W] != wrap_word(op_base_q, op_next_q + 1'b1)) begin
+        aux_operand = 1'b0;
+      end
+    end
+  end
+
+  // A ready flag on the watched word: no older writer has it open
+  always_comb begin
+    aux_ready = 1'b1;
+    if (inflight_q[watch_tag] && op_en && op_ready_all[watch_op] && op_next_q < op_hi_q &&
+        full_word(op_base_q, GRP_W'(op_next_q)) == watch_full) begin
+      for (int s = 0; s < NSLOT; s++) begin
+        if (inflight_q[s] && older(expected_q, TAG_W'(s), watch_tag) && writes[s] && !closed[s]) begin
+          aux_ready = 1'b0;
+        end
+      end
+    end
+  end
+
+  // No younger writer took the watched word while the operand still reads it
+  always_comb begin
+    aux_war = 1'b1;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (op_pending && inflight_q[s] && older(expected_q, watch_tag, TAG_W'(s)) && accepted_q[s]) begin
+        aux_war = 1'b0;
+      end
+    end
+  end
+
+  // Buffer entries: inside their destination body, and no clear flag on a
+  // younger return of the watched word while the operand still reads it
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    logic [GRP_W-1:0] group;
+    aux_buffer = 1'b1;
+    for (int e = 0; e < TB_DEPTH; e++) begin
+      tag   = tb_tag[e*TAG_W+:TAG_W];
+      group = tb_group[e*GRP_W+:GRP_W];
+      if (tb_valid[e] && inflight_q[tag] &&
+          !(vd_en[tag] && PTR_W'(group) >= vd_lo[tag*PTR_W+:PTR_W] &&
+            PTR_W'(group) < vd_hi[tag*PTR_W+:PTR_W])) begin
+        aux_buffer = 1'b0;
+      end
+      if (tb_valid[e] && tb_flag[e] && inflight_q[tag] && older(expected_q, watch_tag, tag) &&
+          op_pending && full_word(vd_reg_q[tag], group) == watch_full) begin
+        aux_buffer = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always @* begin
+    if (rst_n) begin
+      a_aux_slots : assert (aux_slots);
+      a_aux_age : assert (aux_age);
+      a_aux_body : assert (aux_body);
+      a_aux_dest : assert (aux_dest);
+      a_aux_operand : assert (aux_operand);
+      a_aux_ready : assert (aux_ready);
+      a_aux_war : assert (aux_war);
+      a_aux_buffer : assert (aux_buffer);
+    end
+  end
+`else
+  a_aux_slots :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_slots);
+  a_aux_age :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_age);
+  a_aux_body :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_body);
+  a_aux_dest :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_dest);
+  a_aux_operand :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_operand);
+  a_aux_ready :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_ready);
+  a_aux_war :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_war);
+  a_aux_buffer :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_buffer);
+`endif
 
   // REACHED EVENTS
   logic read_after_writer;
@@ -735,6 +990,25 @@ module dvr_formal_props #(
       .tb_group(tb_group),
       .tb_last(tb_last),
       .retire(retire),
+      .tb_valid(u_chain.tb_valid),
+      .tb_flag(u_chain.tb_flag),
+      .head_tag(u_chain.head_tag),
+      .slot_expected(expected_reg),
+      .slot_valid(valid_reg),
+      .slot_committed(committed_reg),
+      .vd_en(u_chain.vd_en_reg),
+      .vd_base(u_chain.vd_base_reg),
+      .vd_lo(u_chain.vd_lo_reg),
+      .vd_hi(u_chain.vd_hi_reg),
+      .vd_closed(u_chain.closed_reg),
+      .op_en_all(u_chain.op_en_reg),
+      .op_base_all(u_chain.op_base_reg),
+      .op_hi_all(u_chain.op_hi_reg),
+      .op_ptr_all(u_chain.op_ptr_reg),
+      .op_word_all(u_chain.op_word_reg),
+      .op_after_all(u_chain.op_after_word_reg),
+      .op_ready_all(u_chain.op_ready_reg),
+      .op_end_all(u_chain.op_end_reg),
       .watch_word(watch_word),
       .watch_tag(watch_tag),
       .watch_opnd(watch_opnd),
@@ -1310,5 +1584,118 @@ bind dvr_undo dvr_save_props #(
     .UNDO_DEPTH(UNDO_DEPTH),
     .NREGS(NREGS)
 ) u_save_props (.*);
+
+// Write port stage entries, for the ordering proof: arrival order is a strict
+// total order, and a checked entry of a tag in flight holds a body group of
+// its destination and that group's word.
+module dvr_order_entry_props #(
+    parameter integer VLEN = 256,
+    parameter integer LANES = 2,
+    parameter integer BANKS = 4,
+    parameter integer ELEN = 64,
+    parameter integer NR = 5,
+    parameter integer NW = 2,
+    parameter integer UNDO_DEPTH = 32,
+    parameter integer NREGS = 32
+) (
+    clk,
+    rst_n,
+    valid,
+    vd_en,
+    vd_base,
+    vd_lo,
+    vd_hi,
+    ent_valid_reg,
+    ent_before_reg,
+    ent_tag_reg,
+    ent_group_reg,
+    ent_code_reg,
+    ent_word_reg
+);
+  `include "dvr_defs.vh"
+
+  localparam integer PTR_W = GRP_W + 1;
+  localparam integer WPR_W = (WPR > 1) ? $clog2(WPR) : 0;
+  localparam integer NENT = 3;
+  localparam integer FULL_W = REG_W + WPR_W + PTR_W + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [NSLOT-1:0] valid;
+  input logic [NSLOT-1:0] vd_en;
+  input logic [NSLOT*REG_W-1:0] vd_base;
+  input logic [NSLOT*PTR_W-1:0] vd_lo;
+  input logic [NSLOT*PTR_W-1:0] vd_hi;
+  input logic [NENT-1:0] ent_valid_reg;
+  input logic [NENT*NENT-1:0] ent_before_reg;
+  input logic [NENT*TAG_W-1:0] ent_tag_reg;
+  input logic [NENT*GRP_W-1:0] ent_group_reg;
+  input logic [NENT*ERR_W-1:0] ent_code_reg;
+  input logic [NENT*WORD_W-1:0] ent_word_reg;
+
+  logic aux_entry;
+  logic aux_arrival;
+
+  always_comb begin
+    aux_arrival = 1'b1;
+    for (int e = 0; e < NENT; e++) begin
+      for (int f = 0; f < NENT; f++) begin
+        if (ent_valid_reg[e] && ent_valid_reg[f] && e != f &&
+            ent_before_reg[e*NENT+f] == ent_before_reg[f*NENT+e]) begin
+          aux_arrival = 1'b0;
+        end
+        for (int g = 0; g < NENT; g++) begin
+          if (ent_valid_reg[e] && ent_valid_reg[f] && ent_valid_reg[g] &&
+              ent_before_reg[e*NENT+f] && ent_before_reg[f*NENT+g] && !ent_before_reg[e*NENT+g]) begin
+            aux_arrival = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [TAG_W-1:0] tag;
+    logic [GRP_W-1:0] group;
+    logic [WORD_W-1:0] word;
+    aux_entry = 1'b1;
+    for (int e = 0; e < NENT; e++) begin
+      tag = ent_tag_reg[e*TAG_W+:TAG_W];
+      group = ent_group_reg[e*GRP_W+:GRP_W];
+      word = WORD_W'((FULL_W'(vd_base[tag*REG_W+:REG_W]) << WPR_W) + FULL_W'(group));
+      if (ent_valid_reg[e] && ent_code_reg[e*ERR_W+:ERR_W] == ERR_NONE && valid[tag] &&
+          !(vd_en[tag] && PTR_W'(group) >= vd_lo[tag*PTR_W+:PTR_W] &&
+            PTR_W'(group) < vd_hi[tag*PTR_W+:PTR_W] && ent_word_reg[e*WORD_W+:WORD_W] == word)) begin
+        aux_entry = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  always @* begin
+    if (rst_n) begin
+      a_aux_arrival : assert (aux_arrival);
+      a_aux_entry : assert (aux_entry);
+    end
+  end
+`else
+  a_aux_arrival :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_arrival);
+  a_aux_entry :
+  assert property (@(posedge clk) disable iff `DVR_PROPS_OFF aux_entry);
+`endif
+
+endmodule
+
+bind dvr_wrport dvr_order_entry_props #(
+    .VLEN(VLEN),
+    .LANES(LANES),
+    .BANKS(BANKS),
+    .ELEN(ELEN),
+    .NR(NR),
+    .NW(NW),
+    .UNDO_DEPTH(UNDO_DEPTH),
+    .NREGS(NREGS)
+) u_order_entry_props (.*);
 
 `undef DVR_PROPS_OFF

@@ -49,11 +49,11 @@ module dvr_formal_chain #(
     rel_valid,
     rel_tag,
     rel_opnd,
-    wr_valid,
-    wr_tag,
-    wr_group,
-    wr_elem_en,
-    wr_last,
+    s_wr_valid,
+    s_wr_tag,
+    s_wr_group,
+    s_wr_elem_en,
+    s_wr_last,
     wr_accept,
     ld_valid,
     ld_tag,
@@ -61,7 +61,7 @@ module dvr_formal_chain #(
     ld_elem_en,
     ld_last,
     tb_pick,
-    tag_busy,
+    queue_busy,
     reserve_room,
     rb_busy,
     rb_done,
@@ -115,11 +115,11 @@ module dvr_formal_chain #(
   input logic rel_valid;
   input logic [TAG_W-1:0] rel_tag;
   input logic [OPND_W-1:0] rel_opnd;
-  input logic [NW-1:0] wr_valid;
-  input logic [NW*TAG_W-1:0] wr_tag;
-  input logic [NW*GRP_W-1:0] wr_group;
-  input logic [NW*DBYTES-1:0] wr_elem_en;
-  input logic [NW-1:0] wr_last;
+  input logic [NW-1:0] s_wr_valid;
+  input logic [NW*TAG_W-1:0] s_wr_tag;
+  input logic [NW*GRP_W-1:0] s_wr_group;
+  input logic [NW*DBYTES-1:0] s_wr_elem_en;
+  input logic [NW-1:0] s_wr_last;
   input logic [NW-1:0] wr_accept;
   input logic ld_valid;
   input logic [TAG_W-1:0] ld_tag;
@@ -127,7 +127,7 @@ module dvr_formal_chain #(
   input logic [DBYTES-1:0] ld_elem_en;
   input logic ld_last;
   input logic [TB_DEPTH-1:0] tb_pick;  // buffer entries that the banks would take
-  input logic [NSLOT-1:0] tag_busy;
+  input logic [NSLOT-1:0] queue_busy;  // tags with queued writes or saves on their way
   input logic [NSUB*UNDO_CNT_W-1:0] reserve_room;
   input logic rb_busy;
   input logic rb_done;
@@ -141,9 +141,20 @@ module dvr_formal_chain #(
   input logic [OPND_W-1:0] watch_opnd;
 
   // SCOREBOARD
+  // The lanes are left out, and the properties read no data. Write data is
+  // tied off, and byte enables, bank queue accepts, read grants, cross-lane
+  // RAW words and releases, and the undo log's room, rollback status and
+  // held tags are free, which only adds behaviour. The write buffer's tag
+  // busy flags are free too, but cover every tag the buffer model holds, as
+  // the lane's do, so that a tag is never issued again under a kept return.
   logic s_iss_ready;
   logic [NR-1:0] rd_req;
+  logic [NR-1:0] rd_late;
   logic [NW-1:0] wr_req;
+  logic [NW*TAG_W-1:0] wr_tag;
+  logic [NW*GRP_W-1:0] wr_group;
+  logic [NW-1:0] wr_last;
+  logic [NSLOT-1:0] tag_busy;
   logic ld_push;
   logic [TB_DEPTH-1:0] tb_clear;
   logic kill_valid;
@@ -208,6 +219,7 @@ module dvr_formal_chain #(
       .rd_group(rd_group),
       .rd_req(rd_req),
       .rd_drop(),
+      .rd_late(rd_late),
       .rd_err_code(),
       .rd_hazard(),
       .rd_bank(),
@@ -232,18 +244,27 @@ module dvr_formal_chain #(
       .rel_valid(rel_valid),
       .rel_tag(rel_tag),
       .rel_opnd(rel_opnd),
-      .wr_valid(wr_valid),
+      .s_wr_valid(s_wr_valid),
+      .s_wr_ready(),
+      .s_wr_tag(s_wr_tag),
+      .s_wr_group(s_wr_group),
+      .s_wr_data('0),
+      .s_wr_elem_en(s_wr_elem_en),
+      .s_wr_last(s_wr_last),
+      .wr_req(wr_req),
       .wr_tag(wr_tag),
       .wr_group(wr_group),
-      .wr_elem_en(wr_elem_en),
-      .wr_last(wr_last),
-      .wr_req(wr_req),
-      .wr_drop(),
       .wr_bank(),
       .wr_row(),
       .wr_age(),
       .wr_be(),
+      .wr_data(),
       .wr_accept(wr_accept),
+      .m_wr_oldest_valid(),
+      .m_wr_oldest_tag(),
+      .m_wr_accept(),
+      .m_wr_accept_tag(),
+      .m_wr_accept_group(),
       .ld_valid(ld_valid),
       .ld_tag(ld_tag),
       .ld_group(ld_group),
@@ -263,6 +284,7 @@ module dvr_formal_chain #(
       .tb_last(tb_last),
       .tb_clear(tb_clear),
       .tb_leave(tb_leave),
+      .m_ld_accept(),
       .tag_busy(tag_busy),
       .head_tag(),
       .wr_save(),
@@ -291,7 +313,9 @@ module dvr_formal_chain #(
   );
 
   // PROPERTIES
-  // Retirement is the only state of the scoreboard the properties read.
+  // The closing flag of the offered write is not on the scoreboard's ports.
+  assign wr_last = u_chain.wr_last;
+
   logic [TAG_W-1:0] expected_q;
   logic [NSLOT-1:0] inflight_q;
   logic [NSLOT-1:0] committed_q;
@@ -328,7 +352,7 @@ module dvr_formal_chain #(
       .kill_tag(kill_tag),
       .kill_set(kill_set),
       .err_valid(err_valid),
-      .rd_req(rd_req),
+      .rd_req(rd_req & ~rd_late),
       .rd_grant(rd_grant),
       .rd_tag(rd_tag),
       .rd_opnd(rd_opnd),
@@ -343,6 +367,25 @@ module dvr_formal_chain #(
       .tb_group(tb_group),
       .tb_last(tb_last),
       .retire(u_chain.retire),
+      .tb_valid(tb_valid),
+      .tb_flag(u_chain.tb_flag),
+      .head_tag(u_chain.head_tag),
+      .slot_expected(u_chain.expected_reg),
+      .slot_valid(u_chain.valid_reg),
+      .slot_committed(u_chain.committed_reg),
+      .vd_en(u_chain.vd_en_reg),
+      .vd_base(u_chain.vd_base_reg),
+      .vd_lo(u_chain.vd_lo_reg),
+      .vd_hi(u_chain.vd_hi_reg),
+      .vd_closed(u_chain.closed_reg),
+      .op_en_all(u_chain.op_en_reg),
+      .op_base_all(u_chain.op_base_reg),
+      .op_hi_all(u_chain.op_hi_reg),
+      .op_ptr_all(u_chain.op_ptr_reg),
+      .op_word_all(u_chain.op_word_reg),
+      .op_after_all(u_chain.op_after_word_reg),
+      .op_ready_all(u_chain.op_ready_reg),
+      .op_end_all(u_chain.op_end_reg),
       .watch_word(watch_word),
       .watch_tag(watch_tag),
       .watch_opnd(watch_opnd),
@@ -408,6 +451,7 @@ module dvr_formal_chain #(
   logic [TB_DEPTH-1:0] tb_eligible;
   logic [TB_DEPTH-1:0] tb_drop;
   logic ld_kill;
+  logic [NSLOT-1:0] held;  // tags with a return in the buffer
 
   function automatic logic killed(input logic [TAG_W-1:0] tag, input logic [GRP_W-1:0] group,
                                   input logic valid, input logic [TAG_W-1:0] ktag,
@@ -435,9 +479,16 @@ module dvr_formal_chain #(
       tb_free = tb_free + FREE_W'(!tb_valid_q[j]);
     end
     tb_free = rst_n ? tb_free : '0;
+    held = '0;
+    for (int j = 0; j < TB_DEPTH; j++) begin
+      if (tb_valid_q[j]) begin
+        held[tb_tag_q[j*TAG_W+:TAG_W]] = 1'b1;
+      end
+    end
   end
 
   assign tb_valid = tb_valid_q;
+  assign tag_busy = queue_busy | held;
   assign tb_tag   = tb_tag_q;
   assign tb_group = tb_group_q;
   assign tb_last  = tb_last_q;
@@ -460,20 +511,6 @@ module dvr_formal_chain #(
           end
         end
       end
-    end
-  end
-
-  // AUXILIARY INVARIANTS
-  // The shadow's slots follow the scoreboard's, except in the cycle a kill
-  // reaches the lanes.
-  logic aux_slots;
-
-  always @* begin
-    aux_slots = kill_valid || (u_chain.expected_reg == expected_q &&
-        u_chain.valid_reg == inflight_q &&
-        (u_chain.committed_reg & u_chain.valid_reg) == (committed_q & inflight_q));
-    if (rst_n && !start) begin
-      a_aux_slots : assert (aux_slots);
     end
   end
 

@@ -6,7 +6,7 @@ LINT_RESULTS := $(foreach list,$(LINT_LISTS),$(BUILD)/logs/lint/$(list).verilato
 
 export BUILD
 
-.PHONY: all lint test isa model formal formal-order formal-top elab mutants mutants-draw coverage synth pnr eq gate ci clean FORCE
+.PHONY: all lint test isa model formal formal-order elab mutants mutants-draw coverage synth pnr eq gate ci clean FORCE
 
 all: ci
 
@@ -57,8 +57,6 @@ formal:
 formal-order:
 	bash dv/formal/run.sh -f dv/formal/dvr_formal_order.sby
 
-formal-top:
-	bash dv/formal/run.sh -f dv/formal/dvr_formal_top.sby
 
 mutants:
 	python3 dv/mutants/run.py

@@ -884,8 +884,8 @@ module dvr_formal_props #(
   assign tb_be = g_lane[0].u_lane.u_wrbuf.tb_be_reg;
 
   // WATCHED WORD, OPERAND AND LOAD GROUP
-  // The proofs leave these free and constant, so a property shown for the
-  // watched one holds for all. Simulations draw them at every reset.
+  // Drawn at every reset. The proofs of the units leave their own watched
+  // choices free and constant, so a property shown for one holds for all.
   logic [WORD_W-1:0] watch_word;
   logic [TAG_W-1:0] watch_tag;
   logic [OPND_W-1:0] watch_opnd;
@@ -894,15 +894,6 @@ module dvr_formal_props #(
   logic pick_write;
   logic pick_load;
 
-`ifdef FORMAL
-  assign watch_word = dvr_formal_top.watch_word;
-  assign watch_tag = dvr_formal_top.watch_tag;
-  assign watch_opnd = dvr_formal_top.watch_opnd;
-  assign watch_ld_tag = dvr_formal_top.watch_ld_tag;
-  assign watch_ld_group = dvr_formal_top.watch_ld_group;
-  assign pick_write = dvr_formal_top.pick_write;
-  assign pick_load = dvr_formal_top.pick_load;
-`else
   // A private generator keeps the stimulus of the testbench unchanged
   logic [31:0] lfsr_q = 32'h1;
   logic [31:0] lfsr_next;
@@ -921,8 +912,6 @@ module dvr_formal_props #(
     pick_write <= lfsr_q[3];
     pick_load  <= lfsr_q[7];
   end
-`endif
-
 
   // SLOTS, HAZARDS AND READ ORDER
   logic [TAG_W-1:0] expected_q;

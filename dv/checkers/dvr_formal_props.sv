@@ -645,14 +645,24 @@ module dvr_order_props #(
     end
   end
 
-  // A ready flag on the watched word: no older writer has it open
+  // Ready flags of every operand: no older slot in flight has the next word
+  // open. This is the scoreboard's own check a cycle later, so the step
+  // needs no watched choice for it.
   always_comb begin
+    logic [TAG_W-1:0] tag;
+    logic [WORD_W-1:0] offset;
     aux_ready = 1'b1;
-    if (inflight_q[watch_tag] && op_en && op_ready_all[watch_op] && op_next_q < op_hi_q &&
-        full_word(op_base_q, GRP_W'(op_next_q)) == watch_full) begin
-      for (int s = 0; s < NSLOT; s++) begin
-        if (inflight_q[s] && older(expected_q, TAG_W'(s), watch_tag) && writes[s] && !closed[s]) begin
-          aux_ready = 1'b0;
+    for (int i = 0; i < NOPS; i++) begin
+      tag = TAG_W'(i / NOPND);
+      if (inflight_q[tag] && op_en_all[i] && op_ready_all[i] &&
+          op_ptr_all[i*PTR_W+:PTR_W] < op_hi_all[i*PTR_W+:PTR_W]) begin
+        for (int s = 0; s < NSLOT; s++) begin
+          offset = op_word_all[i*WORD_W+:WORD_W] -
+              WORD_W'(FULL_W'(vd_base[s*REG_W+:REG_W]) << WPR_W);
+          if (inflight_q[s] && older(expected_q, TAG_W'(s), tag) &&
+              FULL_W'(offset) < FULL_W'(NGRP) && !vd_closed[s*NGRP+GRP_W'(offset)]) begin
+            aux_ready = 1'b0;
+          end
         end
       end
     end

@@ -432,8 +432,7 @@ Other checks
   ``MURPHI_THREADS`` sets the checker's threads.
 - ``make formal`` runs the SymbiYosys proof that each speculatively
   overwritten group holds exactly one saved entry, and is part of ``make
-  ci``. ``make formal-order`` runs the ordering tasks and ``make
-  formal-top`` the older tasks on the whole top, both outside CI (see Formal
+  ci``. ``make formal-order`` runs the ordering proof outside CI (see Formal
   proofs below).
 - ``make coverage`` measures line, branch and functional coverage in
   Verilator (see Coverage below). ``make ci`` runs it after the mutants.
@@ -661,7 +660,7 @@ We do not count:
 Formal proofs
 -------------
 
-Two of the block's invariants are checked with SymbiYosys at one lane, two
+Two of the block's invariants are proved with SymbiYosys at one lane, two
 banks and four registers (VLEN 128, three read ports, one write port,
 UNDO_DEPTH 8, so two sub-logs of four entries):
 
@@ -677,18 +676,22 @@ harnesses are in ``dv/formal/`` and read the RTL through ``rtl/dvr.f``. Proofs
 take immediate assertions or a clocked ``assert property`` of one
 expression, so the properties are written that way in
 ``dv/checkers/dvr_formal_props.sv``, which binds the same modules into every
-top-level simulation. A property is checked for one watched group, word and
-operand, which the harness leaves free and holds constant, and which the
-simulations draw at each reset.
+top-level simulation. The ordering properties and their auxiliary invariants
+are immediate assertions in the proof, so that each step checks the state it
+reaches, and concurrent assertions in simulation. A property is checked for
+one watched group, word and operand, which the harness leaves free and holds
+constant, and which the simulations draw at each reset.
 
-``make formal`` runs the tasks of ``dv/formal/dvr_formal.sby`` through
-``dv/formal/run.sh``, at most four at a time (``JOBS``), with the logs in
-``$BUILD/formal``. It is part of ``make ci``. The ordering tasks do not close
-within the time CI allows, so ``make formal-order`` runs them
-(``dv/formal/dvr_formal_order.sby``) outside CI, and so does ``make
-formal-top``, which keeps the six older tasks on the whole top. A task passes
-only when SymbiYosys reports PASS. A time-out, an undecided proof or a
+``dv/formal/run.sh`` runs every task of the SymbiYosys files it is given, at
+most four at a time (``JOBS``), with the logs in ``$BUILD/formal``. A task
+passes only when SymbiYosys reports PASS. A time-out, an undecided proof or a
 missing tool fails the target.
+
+``make formal`` runs the tasks of ``dv/formal/dvr_formal.sby`` and is part of
+``make ci``. The ordering proof did not close within the time CI allows, so
+``make formal-order`` runs it (``dv/formal/dvr_formal_order.sby``) outside
+CI, together with a bounded check of the two ordering properties from reset.
+The whole-top tasks of ``make formal-top`` were removed (see Results).
 
 =============  ============  ==========  ===================================
 task           target        unit        checks
@@ -696,11 +699,10 @@ task           target        unit        checks
 save           formal        dvr_undo    saved copies, by k-induction
 save_cover     formal        dvr_undo    the cover points of the saved
                                          copies are reached
-order_raw      formal-order  dvr_chain   ordering, no read before the
-                                         producer's write, by PDR
-order_war      formal-order  dvr_chain   ordering, no read after a younger
-                                         writer's write, by PDR
-order_bmc      formal-order  dvr_chain   both, bounded from reset
+order          formal-order  dvr_chain   ordering, both properties, by
+                                         k-induction
+order_bmc      formal-order  dvr_chain   ordering, both properties,
+                                         bounded from reset
 =============  ============  ==========  ===================================
 
 Saved copies
@@ -763,31 +765,106 @@ the undo log checker in simulation (``a_save_open``, ``a_kill_idle`` and
 Ordering
 ~~~~~~~~
 
-The harness ``dvr_formal_chain`` drives the scoreboard alone. The read
-arbiter's grants and the write buffer's accepts are free but only for
-requests, and a model of the transfer buffer stands in for the write
-buffer's: a return takes the lowest free entry, an entry leaves only when
-the scoreboard flags it clear and no earlier return of its (tag, group) is
-held, and a kill drops what the write buffer drops. The tag-busy flags,
-reservation room, rollback status and held tags are free. The properties
-are those of ``dvr_order_props``: ``a_read_raw`` and ``a_read_war`` for the
-watched operand's read of the watched word, with the shadow of the slots
-checked against the scoreboard's (``a_aux_slots``). The tasks run with the
-load port in use and with cross-lane operands issued and released at any
-time. Besides retirement, which the shadow takes from the scoreboard, the
-properties read no internal signal of the scoreboard, and only
-``a_aux_slots`` reads its slot registers.
+The harness ``dvr_formal_chain`` drives the scoreboard alone, with its write
+port stages. The lanes are left out, and what the properties do not read is
+abstracted:
+
+- write data is tied off, and byte enables are free,
+- the read arbiter's grants and the bank queues' accepts are free, but only
+  for requests,
+- the cross-lane RAW words and releases are free,
+- the undo log's reservation room, rollback status and held tags are free,
+- a model of the transfer buffer stands in for the write buffer's: a return
+  takes the lowest free entry, an entry leaves only when the scoreboard
+  flags it clear and no earlier return of its (tag, group) is held, and a
+  kill drops what the write buffer drops,
+- the tag-busy flags are free, but cover every tag that the buffer model
+  holds, as the write buffer's do, so a tag is never issued again while a
+  kept return of it waits.
+
+Free inputs only add behaviour, so a proof under them holds for the lanes.
+The task runs with the load port in use and with cross-lane operands issued
+and released at any time.
+
+The properties are those of ``dvr_order_props``: ``a_read_raw`` and
+``a_read_war`` for the watched operand's reads of the watched word. Of the
+scoreboard's internal signals they read only retirement and the closing
+flag of the offered write. The step of the induction needs the shadow state tied to the scoreboard's slot
+registers, so the proof also checks these auxiliary invariants, each a
+property of its own:
+
+=================  ==========================================================
+property           holds
+=================  ==========================================================
+a_aux_slots        the shadow's slots, expected tag and commits are the
+                   scoreboard's. In the cycle a kill reaches the lanes, the
+                   scoreboard has already freed exactly the killed tag and
+                   the younger slots, and expects the killed tag.
+a_aux_age          head is in flight, every slot in flight lies between head
+                   and the expected tag, and no committed slot is younger than
+                   an uncommitted one
+a_aux_body         every group outside a destination's body is closed, and a
+                   body lies inside the register file
+a_aux_dest         for the watched word, each slot's base register, whether
+                   its body holds the word and whether the word is closed are
+                   what the shadow holds
+a_aux_operand      the watched operand's enable, base, pointer and end of
+                   body are the shadow's, the pointer stays inside the body,
+                   the end flag is set exactly past it, and the cached maps of
+                   the next two groups are those of the pointer
+a_aux_ready        for every operand, a ready flag on its next group means no
+                   older slot has that word open
+a_aux_war          while the watched operand still has to read the watched
+                   word, no younger slot has had a write of it accepted
+a_aux_buffer       a held return lies in its destination's body, and holds no
+                   clear flag while it is a younger write of the watched word
+                   that the watched operand still has to read
+a_aux_arrival      in each write port stage, the arrival order of the held
+                   entries is a strict total order
+a_aux_entry        a port stage entry that passed its handshake checks, of a
+                   tag in flight, holds a body group of that tag's
+                   destination and that group's word
+=================  ==========================================================
+
+The last two are in ``dvr_order_entry_props``, which is bound into
+``dvr_wrport``. Every one of them holds for any watched choice, and all are
+concurrent assertions in every top-level simulation. Three came from the
+counterexamples of the induction step, which started from states that no
+run can reach:
+
+- the head clause of ``a_aux_age``: head out of flight while every tag was
+  issued, so the next issue made a slot older than head,
+- the commit clause of ``a_aux_age``: a committed slot younger than an
+  uncommitted one, which a kill of the older then freed,
+- ``a_aux_arrival``: two entries of one tag, each ordered after the other,
+  were offered together and their groups merged on the queue port.
+
+``a_aux_ready`` first held only for the watched operand, in terms of the
+shadow. Its step then needed the scoreboard's ready check for a symbolic
+operand, and it is now stated for every operand as the check itself a
+cycle later.
+
+The proof reads these signals inside ``dvr_chain``, which must be checked
+after any change to it: ``retire``, ``valid_reg``, ``committed_reg``,
+``expected_reg``, ``wr_last``, ``tb_flag``, ``vd_en_reg``, ``vd_base_reg``,
+``vd_lo_reg``, ``vd_hi_reg``, ``closed_reg``, ``op_en_reg``, ``op_base_reg``,
+``op_hi_reg``, ``op_ptr_reg``, ``op_word_reg``, ``op_after_word_reg``,
+``op_ready_reg`` and ``op_end_reg``, and in ``dvr_wrport`` the entry
+registers ``ent_valid_reg``, ``ent_before_reg``, ``ent_tag_reg``,
+``ent_group_reg``, ``ent_code_reg`` and ``ent_word_reg`` with the inputs
+``valid``, ``vd_en``, ``vd_base``, ``vd_lo`` and ``vd_hi``.
 
 Results
 ~~~~~~~
 
 All runs were made on the shared 8-core machine, at a load average of 20 to
-36 for the older runs and of 6 to 18 for those on the current RTL, so the
-wall times below are several times the solver time. The RTL column says
-which changes the branch held: the scoreboard split alone, the split and the
-cross-lane request stage, or both with the undo log's save pick ahead of the
-read arbiter and the kill and commit registered at the lane (the current
-RTL).
+36 for the older runs, of 6 to 18 for those on the save-pick RTL and of 25
+to 80 for those on the current RTL, so the wall times below are several
+times the solver time. The RTL column says which changes the branch held:
+the scoreboard split alone, the split and the cross-lane request stage, both
+with the undo log's save pick ahead of the read arbiter and the kill and
+commit registered at the lane (save pick), or all of these with the write
+port stages (the current RTL).
 
 ============================  ===========  =========================  =========
 run                           RTL          result                     wall time
@@ -797,8 +874,8 @@ save, k-induction, depth 5    request      proved                     7:52
                               stage
 save_cover, depth 12          request      both covers reached, in    1:08 and
                               stage        steps 4 and 8              9:52
-save, k-induction, depth 5    current      proved                     7:11
-save_cover, depth 12          current      three covers reached, in   0:36
+save, k-induction, depth 5    save pick    proved                     7:11
+save_cover, depth 12          save pick    three covers reached, in   0:36
                                            steps 4, 4 and 8
 order_raw, PDR, no loads, no  before the   undecided at frame 7       10:00
 cross-lane, no a_aux_slots    split                                   limit
@@ -807,37 +884,68 @@ order_raw, PDR                split        undecided at frame 11      25:00
 order_bmc, BMC                split        no failure in the first    25:00
                                            7 cycles, the eighth       limit
                                            unfinished
-order_bmc, BMC                current      no failure in the first    3:40
+order_bmc, BMC                save pick    no failure in the first    3:40
                                            7 cycles
+save, k-induction, depth 5    current      proved                     6:41
+save_cover, depth 12          current      three covers reached, in   0:49
+                                           steps 4, 4 and 8
+order, k-induction, depth     current      base case passed, step     12:00
+2, sampled assertions, first               undecided after 9
+invariant set                              minutes, stopped
+order, k-induction, depth     current      base case passed, step     20:00
+1, first invariant set                     undecided                  limit
+order, k-induction, depth     current      base case passed, step     37:00
+1, ready flags of every                    undecided, stopped
+operand
+order_bmc, BMC, depth 10,     current      no failure in the first    20:00
+a_read_raw and a_read_war                  5 cycles, the sixth        limit
+                                           unfinished
 ============================  ===========  =========================  =========
 
-- On the current RTL ``make formal`` took 7 minutes 12 seconds with both
-  tasks at once, the base case taking 1:46 of the proof. An earlier run of
-  the proof on older RTL, with the ordering task running beside it, stopped
-  at the 15-minute limit it then had, so the limit is now 25 minutes.
+- The ordering invariant is not proved. The step of the induction, one
+  cycle over the whole scoreboard with every auxiliary invariant assumed
+  before it and checked after it, was left undecided by yices in both
+  attempts: at the 20-minute limit of ``make formal-order`` for the first
+  invariant set, and after 37 minutes (9.5 minutes of solver time) for the
+  second, in which the ready flags are stated for every operand. Bitwuzla,
+  run beside it on the same model, had not finished either after 26
+  minutes. Both base cases passed.
+- Each property checked alone, with every other one assumed in the same
+  step, closed by induction for ``a_read_raw`` (100 s), ``a_read_war``
+  (192 s), ``a_aux_slots`` (178 s), ``a_aux_age`` (374 s) and
+  ``a_aux_body`` (830 s). ``a_aux_ready``, then stated for the watched
+  operand only, was still undecided after 5 minutes and was stopped. These
+  runs are no proof, since each assumes the others in the step it checks,
+  but they place the cost in the ready flags and in the issue checks that
+  keep a body inside the register file.
+- With every assertion in its sampled form, as in simulation, a step of
+  depth 1 assumes nothing, so the proof checks them as immediate
+  assertions. The counterexamples that led to the head, commit and arrival
+  clauses came at depth 2 with sampled assertions, within a minute each.
+- ``order_bmc`` now checks ``a_read_raw`` and ``a_read_war`` alone, since
+  the auxiliary invariants slowed a bounded check to one step in several
+  minutes. With the invariants as first written, a bounded check to depth 6
+  held every assertion for the first five cycles from reset.
+- The front end of the scoreboard task (reading and flattening, without
+  mapping to gates, which smtbmc does not need) takes 1 to 5 minutes.
+- On the current RTL ``make formal`` passed in 6 minutes 41 seconds with
+  both tasks at once, at a load average of about 40. An earlier run beside
+  the ordering runs, at a load average of 45 to 65, stopped ``save`` at its
+  25-minute limit after its base case had passed, so the proof's time
+  depends on what else the machine runs. On the save-pick RTL it took
+  7 minutes 12 seconds.
+- ``make formal-top`` was removed. None of its six tasks closed on the
+  connected design, four of them were bounded checks only, and its hazard
+  and read-order tasks are now the ordering proof on the scoreboard. Its
+  queue, buffer, progress and ownership properties stay as concurrent
+  assertions in every top-level simulation (``dvr_formal_props``). A rerun
+  on the current RTL would have taken several hours of the shared machine.
 - With the kill rule of the harness still written on ``rb_busy``, which
   now includes ``kill_valid``, no kill could occur, and ``save_cover``
   reached only ``c_save_committed``. The rule now reads ``rb_done``.
 - With the reference state entering restoring at every kill, as it did
   before saves were dropped in their read stage, a bounded check to depth 6
   fails ``a_save_restored`` in step 5, so the proof checks that rule.
-- The ordering invariant is not proved. It holds for the first seven
-  cycles from reset on the scoreboard with loads and cross-lane operands.
-  PDR needs invariants that tie the shadow's
-  open writers and the watched operand's pointer to the scoreboard's closed
-  bits and read pointers, and those were not written.
-- On the cross-lane request stage RTL, ``order_bmc`` spent 24 of its 25
-  minutes reading and flattening the design while other jobs loaded the
-  machine, and ended undecided. On the current RTL ``order_bmc`` passed in
-  3:40 beside the saved-copy proof, of which the front end took 2:31 and
-  the bounded check 1:09. ``order_raw`` and ``order_war`` were not run on it.
-- ``order_war`` was not run on its own. It shares the harness and the
-  front end of ``order_raw``, which took most of each run's time.
-- The front end of a scoreboard task (reading, flattening and mapping)
-  took 4 to 24 minutes of the runs above, against under a minute for the
-  undo log.
-- ``make formal-top`` was not run on the current RTL. Its six tasks ran
-  into their time limits on the connected design before the split.
 
 Model findings
 --------------
@@ -852,16 +960,35 @@ row has no restore pending and no rolled-back save on its way.
 
 The model with every request at three tags had not finished after 312 s
 (2.8 million states, no error, 470,000 still queued), so it was cut into
-two parts. The figures below come from ``run.sh --counterexamples`` with two
-threads, while the machine ran at a load average of 10 to 14 on 8 cores.
-The whole script, every model and counterexample included, took 7 minutes.
+two parts. The figures below come from one ``make model``
+(``run.sh --counterexamples``) on the current rules, with the checker's C
+compiled at ``-O2 -mcx16`` and run on two threads (``MURPHI_THREADS=2``),
+while the machine ran at a load average of 20 to 50 on 8 cores. The whole
+script took 14 minutes 22 seconds. ``transfer.m`` was run as it stands on
+this branch.
 
-=======================================  ===========  ======
-run                                      states       time
-=======================================  ===========  ======
-pipeline (three tags, one entry)         595,596      59 s
-pipeline_two (two tags, two entries)     460,544      45 s
-=======================================  ===========  ======
+==================================  =========  ======  =====================
+run                                 states     time    result
+==================================  =========  ======  =====================
+message                             461,451    23 s    no error
+pipeline (three tags, one entry)    854,079    108 s   no error
+pipeline_two (two tags, two         654,192    100 s   no error
+entries)
+pipeline_restored_read              42,447     7 s     witness reached
+transfer                            29,440     23 s    no error
+transfer_one_bank                   29,440     8 s     no error
+transfer_four                       17,462     22 s    no error
+transfer_old                        29,120     35 s    no error
+transfer_old_four                   22,661     32 s    no error
+==================================  =========  ======  =====================
+
+Each of the nine runs with a design rule turned off found its
+counterexample within 47,330 states and 4 s: ``READ_MERGES_QUEUE``,
+``SKIP_NEEDS_COVER`` and ``DRAIN_WAITS_SAVES`` in the message model,
+``FREE_KEPT_AT_FAULT`` and ``ISSUE_WAITS_ROLLBACK`` in the pipeline model,
+and ``RESERVE_OLDER``, ``GROUP_ORDER``, ``WAW_FLAG`` and ``WAR_FLAG`` in the
+transfer-buffer model. The two pipeline parts explore more states than the
+595,596 and 460,544 of the run before the current rules.
 
 - No counterexample was found against the agreed contract. Both parts
   pass, and so does every read check.

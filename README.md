@@ -115,7 +115,7 @@ it. The targets are:
 | `make mutants` | the committed mutant table, each mutant against its test |
 | `make coverage` | line, branch and functional coverage in Verilator over the runs of `dv/coverage/runs.txt`, against 90% and every bin |
 | `make model` | the Murphi models of the rollback rules and the transfer buffer (outside CI) |
-| `make formal-order` | the ordering proofs on the scoreboard (outside CI, see known issues) |
+| `make formal-order` | the ordering proof on the scoreboard by k-induction and its bounded check from reset (outside CI, see known issues) |
 | `make synth` | synthesis of the large build at the ASAP7 slow corner with `syn/dvr_top.sdc` (outside CI) |
 | `make pnr` | synthesis and layout of the scoreboard, one lane and the cross-lane port at the smallest legal sizes, signed off at both corners (outside CI) |
 | `make eq` | equivalence of each routed unit with its RTL, after `make pnr` (outside CI) |
@@ -286,10 +286,11 @@ committed or restored) by k-induction on the undo log at one lane, two
 banks and four registers, with the rest of the block as free inputs under
 the specification's rules. The second invariant (no read sees a group before
 its producer's write or after a younger writer's write) is checked on the
-scoreboard by `make formal-order`, which holds for the first seven cycles
-from reset and is not proved (see known issues). The same properties run as
-concurrent assertions in every top-level simulation
-(`dv/checkers/dvr_formal_props.sv`).
+scoreboard by `make formal-order`, by k-induction over ten auxiliary
+invariants, and is not proved: the induction step stays undecided, and the
+bounded check holds it for the first five cycles from reset (see known
+issues). The same properties and invariants run as concurrent assertions in
+every top-level simulation (`dv/checkers/dvr_formal_props.sv`).
 
 `make coverage` runs 101 of the top-level runs, at all six builds, in
 Verilator (`dv/coverage/runs.txt` names the runs left out and why) and
@@ -312,11 +313,11 @@ Checks that are waived, excluded or not run for this release:
   at elaboration, and the bin of a read that merges several queued writes
   (`dv/coverage/exclusions.txt`, see known issues). The runs it leaves out are
   named with their reasons in `dv/coverage/runs.txt`.
-- `make formal-order` and `make formal-top` are outside CI. The first holds
-  the ordering invariant to seven cycles and does not prove it, and the
-  second was not rerun on this release.
-- `make model` was rerun for the pipeline model after the save and kill
-  timing changed; the message and transfer-buffer models were not rerun.
+- `make formal-order` is outside CI, because its induction did not close
+  in the time CI allows. `make formal-top` was removed, since none of its
+  tasks closed on the connected design and the ordering tasks now run on
+  the scoreboard (`doc/verification.rst`, Formal proofs).
+- `make model` was rerun for every model on the current rules.
 - `make test SIM=verilator` was not run in full on this release. Coverage
   runs 101 of the top-level runs in Verilator.
 
@@ -332,10 +333,10 @@ Each line is a missed target, a check that is not met, or a test listed in
   -378.5 ps, 13,746 failing endpoints, `make synth SYNTH_KEEP=`) after two
   attempts in this release. The failing paths are listed under Synthesis and
   timing, and the second attempt below.
-- The ordering invariant is not proved. `make formal-order` holds it for the
-  first seven cycles from reset (bounded), and its two unbounded tasks ran
-  into their 25-minute limits undecided. It runs outside CI. The whole-top
-  tasks of `make formal-top` were not rerun on this release.
+- The ordering invariant is not proved. In two attempts the induction step
+  of `make formal-order` stayed undecided (20 minutes, and 37 minutes),
+  and its bounded check holds the invariant for the first five cycles from
+  reset. It runs outside CI. `make formal-top` was removed.
 - `tb/fault_lmul8/lane1/1` cannot run its scenario, because at one lane and
   two banks the LMUL 8 bound is the whole sub-log, so no vl lets the LMUL 8
   FMA issue behind the uncommitted load and compare. It runs at the small

@@ -53,7 +53,7 @@ model:
 formal:
 	bash dv/formal/run.sh
 
-# Outside CI: these do not close within its time
+# Outside CI: the ordering induction does not close within its time
 formal-order:
 	bash dv/formal/run.sh -f dv/formal/dvr_formal_order.sby
 

@@ -8,7 +8,7 @@ LINT_RESULTS := $(foreach list,$(LINT_LISTS) $(LSU_LISTS),$(BUILD)/logs/lint/$(l
 
 export BUILD
 
-.PHONY: all lint test isa model formal formal-order formal-top elab mutants mutants-draw coverage synth pnr eq gate ci clean FORCE
+.PHONY: all lint test isa model formal formal-order elab mutants mutants-draw coverage synth pnr eq gate ci clean FORCE
 
 all: ci
 
@@ -58,12 +58,10 @@ model:
 formal:
 	bash dv/formal/run.sh
 
-# Outside CI: these do not close within its time
+# Outside CI: the ordering induction does not close within its time
 formal-order:
 	bash dv/formal/run.sh -f dv/formal/dvr_formal_order.sby
 
-formal-top:
-	bash dv/formal/run.sh -f dv/formal/dvr_formal_top.sby
 
 mutants:
 	python3 dv/mutants/run.py

@@ -2,7 +2,7 @@ BUILD ?= build
 NPROC := $(shell nproc)
 LINT_LISTS := build_large build_small edge_lane1 edge_wide edge_elen32 edge_narrow
 LSU_LISTS := lsu_large lsu_small lsu_lane1
-LSU_TOP := dvr_lsu_decode
+LSU_TOP := dvr_lsu_iq
 LINT_RESULTS := $(foreach list,$(LINT_LISTS) $(LSU_LISTS),$(BUILD)/logs/lint/$(list).verilator.result \
                   $(BUILD)/logs/lint/$(list).slang.result)
 
@@ -35,7 +35,7 @@ lint:
 	@$(MAKE) --no-print-directory -j$(NPROC) $(LINT_RESULTS)
 	$(call summary,$(LINT_RESULTS))
 
-# The load-store unit's lists take its top so far, the decode stage.
+# The load-store unit's lists take its top so far, the descriptor queue.
 lint_top = $(if $(filter lsu_%,$(1)),$(LSU_TOP),dvr_top)
 
 $(BUILD)/logs/lint/%.verilator.result: FORCE

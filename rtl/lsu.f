@@ -1,2 +1,3 @@
 +incdir+rtl
 rtl/dvr_lsu_decode.v
+rtl/dvr_lsu_iq.v

@@ -137,6 +137,7 @@ module dvr_lsu_iq #(
   localparam integer HIGH_W = VL_W + 2 * CHUNK_W + 2;
   localparam integer PROD_W = VL_W + 66;
   localparam integer OVER_W = PROD_W - ADDR_W;
+  localparam integer HALF_W = ADDR_W / 2;
   localparam [IQ_DEPTH-1:0] NONE = {IQ_DEPTH{1'b0}};
   localparam [IQ_DEPTH-1:0] ONE = {{(IQ_DEPTH - 1) {1'b0}}, 1'b1};
 
@@ -299,9 +300,10 @@ module dvr_lsu_iq #(
   wire [IQ_DEPTH-1:0] busy_next = (busy_reg & ~killed & ~report_hit) | issue_hit;
 
   // RANGE PIPELINE
-  // Stage 0 is the decode output. Stage 1 holds the partial products of the
-  // range's two element indices, stage 2 their halves, stage 3 the offsets
-  // and stage 4 the range, which is compared with every other entry's.
+  // Stage 0 holds the operands taken from the decode output, stage 1 the
+  // partial products of the range's two element indices, stage 2 their
+  // halves, stage 3 the offsets and stage 4 the sums, which are compared
+  // with every other entry's range.
   wire [CLASS_W-1:0] dec_class = dec_desc[DESC_CLASS_LSB+:CLASS_W];
   wire [1:0] dec_eew = dec_desc[DESC_EEW_LSB+:2];
   wire [NF_W-1:0] dec_nf = dec_desc[DESC_NF_LSB+:NF_W];
@@ -317,6 +319,33 @@ module dvr_lsu_iq #(
   wire [VL_W-1:0] low_index = negative ? dec_last : dec_vstart;
   wire [VL_W-1:0] high_index = negative ? dec_vstart : dec_last;
 
+  reg stage0_valid_reg;
+  reg [TAG_W-1:0] stage0_tag_reg;
+  reg stage0_unknown_reg;
+  reg [ADDR_W-1:0] stage0_base_reg;
+  reg [5:0] stage0_extent_reg;  // extent minus one
+  reg [ADDR_W-1:0] stage0_step_reg;
+  reg [VL_W-1:0] stage0_low_index_reg;
+  reg [VL_W-1:0] stage0_high_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage0_valid_reg <= 1'b0;
+    end else begin
+      stage0_valid_reg <= dec_enter;
+    end
+  end
+
+  always @(posedge clk) begin
+    stage0_tag_reg <= dec_tag;
+    stage0_unknown_reg <= (dec_class == CLASS_INDEXED);
+    stage0_base_reg <= dec_desc[DESC_BASE_LSB+:ADDR_W];
+    stage0_extent_reg <= extent[5:0] - 6'd1;
+    stage0_step_reg <= step;
+    stage0_low_index_reg <= low_index;
+    stage0_high_index_reg <= high_index;
+  end
+
   reg stage1_valid_reg;
   reg [TAG_W-1:0] stage1_tag_reg;
   reg stage1_unknown_reg;
@@ -331,21 +360,29 @@ module dvr_lsu_iq #(
     if (!rst_n) begin
       stage1_valid_reg <= 1'b0;
     end else begin
-      stage1_valid_reg <= dec_enter;
+      stage1_valid_reg <= stage0_valid_reg & ~killed[stage0_tag_reg];
     end
   end
 
   always @(posedge clk) begin
-    stage1_tag_reg <= dec_tag;
-    stage1_unknown_reg <= (dec_class == CLASS_INDEXED);
-    stage1_base_reg <= dec_desc[DESC_BASE_LSB+:ADDR_W];
-    stage1_extent_reg <= extent[5:0] - 6'd1;
+    stage1_tag_reg <= stage0_tag_reg;
+    stage1_unknown_reg <= stage0_unknown_reg;
+    stage1_base_reg <= stage0_base_reg;
+    stage1_extent_reg <= stage0_extent_reg;
     for (k = 0; k < 3; k = k + 1) begin
-      stage1_low_part_reg[k]  <= low_index * step[k*CHUNK_W+:CHUNK_W];
-      stage1_high_part_reg[k] <= high_index * step[k*CHUNK_W+:CHUNK_W];
+      stage1_low_part_reg[k]  <= stage0_low_index_reg * stage0_step_reg[k*CHUNK_W+:CHUNK_W];
+      stage1_high_part_reg[k] <= stage0_high_index_reg * stage0_step_reg[k*CHUNK_W+:CHUNK_W];
     end
-    stage1_low_top_reg  <= $signed({1'b0, low_index}) * $signed(step[3*CHUNK_W+:CHUNK_W]);
-    stage1_high_top_reg <= $signed({1'b0, high_index}) * $signed(step[3*CHUNK_W+:CHUNK_W]);
+    stage1_low_top_reg <= $signed(
+        {1'b0, stage0_low_index_reg}
+    ) * $signed(
+        stage0_step_reg[3*CHUNK_W+:CHUNK_W]
+    );
+    stage1_high_top_reg <= $signed(
+        {1'b0, stage0_high_index_reg}
+    ) * $signed(
+        stage0_step_reg[3*CHUNK_W+:CHUNK_W]
+    );
   end
 
   reg stage2_valid_reg;
@@ -418,21 +455,25 @@ module dvr_lsu_iq #(
   end
 
   // A range that leaves the address space counts as unknown. The sum stays
-  // a 64-bit add, and the offset's upper bits and the carry decide the wrap.
-  wire [ADDR_W:0] low_sum = {1'b0, stage3_base_reg} + {1'b0, stage3_low_reg[ADDR_W-1:0]};
-  wire [ADDR_W:0] high_sum = {1'b0, stage3_base_reg} + {1'b0, stage3_high_reg[ADDR_W-1:0]};
-  wire [OVER_W-1:0] low_over = stage3_low_reg[PROD_W-1:ADDR_W];
-  wire [OVER_W-1:0] high_over = stage3_high_reg[PROD_W-1:ADDR_W];
-  wire low_fits = ((low_over == {OVER_W{1'b0}}) & ~low_sum[ADDR_W])
-      | ((low_over == {OVER_W{1'b1}}) & low_sum[ADDR_W]);
-  wire high_fits = ((high_over == {OVER_W{1'b0}}) & ~high_sum[ADDR_W])
-      | ((high_over == {OVER_W{1'b1}}) & high_sum[ADDR_W]);
+  // a 64-bit add, and the offset's upper bits and the carry, checked in the
+  // next stage, decide the wrap.
+  // The 64-bit base add is split into carry-select halves to fit the cycle
+  wire [HALF_W:0] low_bottom = {1'b0, stage3_base_reg[HALF_W-1:0]} + {1'b0, stage3_low_reg[HALF_W-1:0]};
+  wire [HALF_W:0] low_top0 = {1'b0, stage3_base_reg[ADDR_W-1:HALF_W]} + {1'b0, stage3_low_reg[ADDR_W-1:HALF_W]};
+  wire [HALF_W:0] low_top1 = {1'b0, stage3_base_reg[ADDR_W-1:HALF_W]} + {1'b0, stage3_low_reg[ADDR_W-1:HALF_W]} + 1'b1;
+  wire [HALF_W:0] high_bottom = {1'b0, stage3_base_reg[HALF_W-1:0]} + {1'b0, stage3_high_reg[HALF_W-1:0]};
+  wire [HALF_W:0] high_top0 = {1'b0, stage3_base_reg[ADDR_W-1:HALF_W]} + {1'b0, stage3_high_reg[ADDR_W-1:HALF_W]};
+  wire [HALF_W:0] high_top1 = {1'b0, stage3_base_reg[ADDR_W-1:HALF_W]} + {1'b0, stage3_high_reg[ADDR_W-1:HALF_W]} + 1'b1;
+  wire [ADDR_W:0] low_sum = {low_bottom[HALF_W] ? low_top1 : low_top0, low_bottom[HALF_W-1:0]};
+  wire [ADDR_W:0] high_sum = {high_bottom[HALF_W] ? high_top1 : high_top0, high_bottom[HALF_W-1:0]};
 
   reg stage4_valid_reg;
   reg [TAG_W-1:0] stage4_tag_reg;
-  reg stage4_known_reg;
-  reg [ADDR_W-1:0] stage4_lo_reg;
-  reg [ADDR_W-1:0] stage4_hi_reg;
+  reg stage4_unknown_reg;
+  reg [ADDR_W:0] stage4_low_sum_reg;
+  reg [ADDR_W:0] stage4_high_sum_reg;
+  reg [OVER_W-1:0] stage4_low_over_reg;
+  reg [OVER_W-1:0] stage4_high_over_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -444,10 +485,20 @@ module dvr_lsu_iq #(
 
   always @(posedge clk) begin
     stage4_tag_reg <= stage3_tag_reg;
-    stage4_known_reg <= ~stage3_unknown_reg & low_fits & high_fits;
-    stage4_lo_reg <= low_sum[ADDR_W-1:0];
-    stage4_hi_reg <= high_sum[ADDR_W-1:0];
+    stage4_unknown_reg <= stage3_unknown_reg;
+    stage4_low_sum_reg <= low_sum;
+    stage4_high_sum_reg <= high_sum;
+    stage4_low_over_reg <= stage3_low_reg[PROD_W-1:ADDR_W];
+    stage4_high_over_reg <= stage3_high_reg[PROD_W-1:ADDR_W];
   end
+
+  wire [ADDR_W-1:0] stage4_lo = stage4_low_sum_reg[ADDR_W-1:0];
+  wire [ADDR_W-1:0] stage4_hi = stage4_high_sum_reg[ADDR_W-1:0];
+  wire low_fits = ((stage4_low_over_reg == {OVER_W{1'b0}}) & ~stage4_low_sum_reg[ADDR_W])
+      | ((stage4_low_over_reg == {OVER_W{1'b1}}) & stage4_low_sum_reg[ADDR_W]);
+  wire high_fits = ((stage4_high_over_reg == {OVER_W{1'b0}}) & ~stage4_high_sum_reg[ADDR_W])
+      | ((stage4_high_over_reg == {OVER_W{1'b1}}) & stage4_high_sum_reg[ADDR_W]);
+  wire stage4_known = ~stage4_unknown_reg & low_fits & high_fits;
 
   wire range_write = stage4_valid_reg & ~killed[stage4_tag_reg];
   wire [IQ_DEPTH-1:0] range_hit = range_write ? (ONE << stage4_tag_reg) : NONE;
@@ -455,7 +506,7 @@ module dvr_lsu_iq #(
 
   always @* begin
     for (e = 0; e < IQ_DEPTH; e = e + 1) begin
-      range_meets[e] = (stage4_lo_reg <= hi_reg[e]) & (lo_reg[e] <= stage4_hi_reg);
+      range_meets[e] = (stage4_lo <= hi_reg[e]) & (lo_reg[e] <= stage4_hi);
     end
   end
 
@@ -580,7 +631,7 @@ module dvr_lsu_iq #(
       committed_reg <= (committed_reg | (commit_hit & busy_reg)) & busy_next & ~issue_hit;
       walked_reg <= (walked_reg | walk_hit) & busy_next & ~issue_hit;
       ranged_reg <= (ranged_reg | range_hit) & busy_next & ~issue_hit;
-      known_reg <= (known_reg | (range_hit & {IQ_DEPTH{stage4_known_reg}})) & busy_next & ~issue_hit;
+      known_reg <= (known_reg | (range_hit & {IQ_DEPTH{stage4_known}})) & busy_next & ~issue_hit;
     end
   end
 
@@ -593,8 +644,8 @@ module dvr_lsu_iq #(
         desc_reg[e] <= dec_desc;
       end
       if (range_hit[e]) begin
-        lo_reg[e] <= stage4_lo_reg;
-        hi_reg[e] <= stage4_hi_reg;
+        lo_reg[e] <= stage4_lo;
+        hi_reg[e] <= stage4_hi;
       end
     end
   end

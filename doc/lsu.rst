@@ -410,6 +410,138 @@ Codes 1 to 5 are the register file's codes of the same name, so one decode
 table serves both. An instruction with vstart at or above evl has an empty
 body: it makes no access and no return, and its done report is complete.
 
+Descriptor queue
+----------------
+
+The queue (``dvr_lsu_iq``) holds one entry per tag, so eight in all. An
+entry is taken at the issue handshake and freed in the cycle its done report
+goes out, or by the kill that drops it. ``s_iss_ready`` is high while any
+entry is free. The issuer reuses no tag before its done report, so the entry
+of the tag it sends is always free then. The decode stage registers each
+issue, and in the next cycle the queue either makes the done report of an
+error or an empty body itself or writes the descriptor into its entry.
+
+Program order among the entries is kept in an age matrix written at issue.
+Tags alone do not give it, because a committed store stays in the queue
+until its done report while the oldest uncommitted tag moves past it. A
+committed entry is older than every uncommitted one.
+
+Pipe side
+~~~~~~~~~
+
+These ports connect the queue to the two pipes inside the unit.
+
+===================  ===  =========  ======================================
+port                 dir  width      meaning
+===================  ===  =========  ======================================
+m_load_valid         out  1          load descriptor offered
+m_load_ready         in   1          taken by the load pipe
+m_load_desc          out  DESC_W     descriptor, fields as in
+                                     ``rtl/dvr_lsu_defs.vh``
+m_store_valid        out  1          store descriptor offered
+m_store_ready        in   1          taken by the store pipe
+m_store_desc         out  DESC_W     descriptor
+m_store_lo           out  64         first byte of the store's range
+m_store_hi           out  64         last byte of the store's range
+m_store_known        out  1          the range is known
+s_walk_valid         in   1          the store has queued every access it
+                                     will make, one pulse per store
+s_walk_tag           in   3          its tag
+s_load_done_valid    in   1          done report of the load pipe
+s_load_done_ready    out  1          report taken
+s_load_done_tag      in   3          tag, status, index and cause as on
+s_load_done_status   in   2          the done port
+s_load_done_index    in   VL_W
+s_load_done_cause    in   5
+s_store_done_*       in   as above   done report of the store pipe
+s_store_done_ready   out  1          report taken
+===================  ===  =========  ======================================
+
+The queue also drives ``m_done_*``, ``m_store_pending`` and its share of
+``m_busy`` (an entry is held), and takes the issue, commit and kill ports.
+The kill index stays with the pipes.
+
+Ranges
+~~~~~~
+
+Every legal descriptor with a body goes through a range pipeline of five
+stages after the decode stage. With S the stride for a strided access and
+NFIELDS x EEW / 8 for the other classes, and E = NFIELDS x EEW / 8 the bytes
+of one segment, the range is
+
+- base + vstart x S to base + (evl - 1) x S + E - 1 when S is at least 0,
+- base + (evl - 1) x S to base + vstart x S + E - 1 when S is negative.
+
+The first stage registers the operands. The second forms both products as
+partial products of VL_W x 16 bits, because a full 64-bit multiply does not
+fit a cycle at the slow corner, and the next two stages sum them. The last
+adds the base, in two halves with a carry select. An indexed instruction, or
+a range that leaves the address space at either end, is unknown, and the
+wrap is checked in the cycle after the add. The range of an instruction
+issued in cycle N is known from cycle N + 7. In the cycle before, it is
+compared with every other entry's known range, so the overlap of two entries
+is a stored bit.
+
+Dispatch
+~~~~~~~~
+
+Each pipe is offered the oldest descriptor of its kind that it has not been
+offered, from a register of its own, so a load and a store can both be
+dispatched in one cycle. An offer holds until it is taken.
+
+- A store is offered once its range has been computed, known or not, and
+  carries it to the store pipe.
+- A load is offered once every older store that has not reported its walk
+  has a known range that does not overlap the load's known range. An older
+  store with an unknown range, including one still in the range pipeline,
+  holds the load. This is the range check of Memory ordering.
+- A walk reported in cycle W releases the load from cycle W + 1, and the
+  load can then be taken from cycle W + 2. A store's done report also ends
+  its hold.
+- Nothing is offered or taken in a cycle with ``s_kill_valid`` high. An
+  offer of a killed tag is withdrawn.
+
+A load of an instruction issued in cycle N can be taken from cycle N + 3,
+and a store from cycle N + 8.
+
+Commit, kill and the pending status
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The queue counts the oldest uncommitted tag from 0 after reset and marks a
+held entry committed when its tag commits. ``m_store_pending`` is high from
+the cycle after the commit handshake of a store that has not had its done
+report, through the cycle its done report goes out, and low from the next
+cycle.
+
+A kill of T frees T's entry and the entries of every younger uncommitted
+tag, by age. A fault of T frees only the younger ones: the issuer sends the
+fault after T's done report, so the queue holds no entry of T by then.
+Killed descriptors also leave the range pipeline and the dispatch
+registers.
+
+Done reports
+~~~~~~~~~~~~
+
+The queue registers one report per cycle and sends it in the next cycle.
+Its own report of an error or an empty body goes out in the second cycle
+after the issue handshake and always wins. ``s_load_done_ready`` is low in a
+cycle with such a report, and ``s_store_done_ready`` is also low while the
+load pipe offers a report. A pipe holds a report that is not taken. A
+report of a tag that the kill of the same cycle drops is taken and not sent.
+An own report has index 0, status error with its cause, or status complete
+with cause 0 for an empty body.
+
+The queue relies on the issuer's rules, which the bound checker
+(``dv/checkers/dvr_lsu_iq_chk.sv``) asserts in the unit test:
+
+- the tag of an issue has no entry held,
+- a commit names the oldest uncommitted tag, a load commits only after its
+  done report, and nothing commits while a committed store is held,
+- a kill names an uncommitted tag, and a fault names a tag with no entry
+  held,
+- an issue, a pipe's offer and a pipe's report hold until taken, except in a
+  kill cycle.
+
 Elements and accesses
 ---------------------
 
@@ -757,15 +889,41 @@ stage costs a cycle but not an order.
 Build status
 ------------
 
-Of the RTL, only the decode stage of the descriptor queue is written
-(``rtl/dvr_lsu_decode.v``, with the lists ``rtl/lsu_large.f``,
-``rtl/lsu_small.f`` and ``rtl/lsu_lane1.f``). Its unit test (``make test
-ONLY='unit/lsu_decode/*'``) checks 60,200 descriptors at each of the large,
-small, one-lane and ELEN 32 points against a decode written from this
-document, with random backpressure and a reset in mid-traffic, and passes in
-both simulators. Verilator ``-Wall``, slang and the synthesis lint pass on it
-at the three LSU builds when run by hand. ``make lint`` and ``make elab`` do
-not run these lists yet, because they take the register file's top. The
-other units, the top, the testbench and the directed test of
-``dv/tests/cases/lsu/`` are not built, and nothing of the LSU has been
-synthesized.
+Of the RTL, the descriptor queue is written: ``rtl/dvr_lsu_iq.v`` around its
+decode stage ``rtl/dvr_lsu_decode.v``, with the lists ``rtl/lsu_large.f``,
+``rtl/lsu_small.f`` and ``rtl/lsu_lane1.f``, whose top is now the queue.
+``make lint`` and ``make elab`` run the three lists and pass.
+
+The decode stage's unit test (``make test ONLY='unit/lsu_decode/*'``)
+checks 60,200 descriptors at each of the large, small, one-lane and ELEN 32
+points against a decode written from this document, with random
+backpressure and a reset in mid-traffic, and passes in both simulators.
+
+The queue's unit test (``make test ONLY='unit/lsu_iq/*'``) runs 40,000
+cycles at the large, small and one-lane points. A reference issuer sends
+random issues, about a quarter of them refused, between tags of other
+instructions, commits loads after their reports and stores early at random,
+kills at random, sends faults after fault and trim reports, and kills behind
+a committed store that faults. Models of the two pipes take descriptors with
+random backpressure, walk, and report complete, fault or trim after random
+delays. A reset comes in mid-traffic with an issue in the first cycle after
+it. Every done report, ready, busy and pending output is checked cycle by
+cycle against the rules above, each dispatch against the decode and range
+written from this document and against the range check, and the bound
+checker asserts every handshake. It passes in both simulators. Turning back
+any of six rules in the RTL by hand (the range check, the overlap bit, the
+report priority, the pending flag at commit, the committed store's exemption
+from a kill, the wrap check) made it fail.
+
+A direct synthesis of the queue at the large build (the synthesis script of
+``make synth`` with top ``dvr_lsu_iq``, list ``rtl/lsu_large.f``, the
+register file's constraints and no kept units) gives 19,439 cells, 4,557
+registers and an area of 2,899 square micrometres, with a worst slack of
+-57 ps and a total negative slack of -224 ps, by ideal clocks and fan-out
+wires before any repair. The failing paths are the VL_W x 16 partial
+products of the range multiply. The script's port report then stops,
+because it names the register file's ports. ``make synth`` itself takes
+only the register file's top.
+
+The other units, the top, the testbench and the directed test of
+``dv/tests/cases/lsu/`` are not built.

@@ -552,6 +552,7 @@ module tb #(
   int load_passed_store = 0;
   int load_dispatches = 0;
   int store_dispatches = 0;
+  int both_dispatches = 0;
   int unknown_stores = 0;
   int lost_arbitration = 0;
   int issue_kill_meets = 0;
@@ -724,6 +725,7 @@ module tb #(
 
       // Dispatch
       if (s_kill_valid && (m_load_valid || m_store_valid)) fail("dispatch offered in a kill cycle");
+      if (m_load_valid && m_load_ready && m_store_valid && m_store_ready) both_dispatches++;
       if (m_load_valid && m_load_ready) check_load_dispatch();
       if (m_store_valid && m_store_ready) check_store_dispatch();
 
@@ -1081,8 +1083,8 @@ module tb #(
     $display("reports: complete %0d (empty %0d), fault %0d, trim %0d, error %0d",
              reports[COMPLETE], empty_reports, reports[FAULT], reports[TRIM], reports[ERROR]);
     $display(
-        "dispatches: load %0d, store %0d; loads past an unwalked store %0d; unknown store ranges %0d",
-        load_dispatches, store_dispatches, load_passed_store, unknown_stores);
+        "dispatches: load %0d, store %0d, both in one cycle %0d; loads past an unwalked store %0d; unknown store ranges %0d",
+        load_dispatches, store_dispatches, both_dispatches, load_passed_store, unknown_stores);
     $display(
         "commits %0d (early %0d), pending cycles %0d, kills %0d, faults %0d, kills after a committed store fault %0d",
         commits, early_commits, pending_cycles, kills, faults, store_fault_kills);
@@ -1091,7 +1093,7 @@ module tb #(
         lost_arbitration, issue_kill_meets, reset_issues);
     if (reports[COMPLETE] == 0 || reports[FAULT] == 0 || reports[TRIM] == 0 || reports[ERROR] == 0
         || empty_reports == 0 || early_commits == 0 || kills == 0 || faults == 0
-        || store_fault_kills == 0 || load_passed_store == 0 || unknown_stores == 0
+        || store_fault_kills == 0 || load_passed_store == 0 || both_dispatches == 0 || unknown_stores == 0
         || lost_arbitration == 0 || issue_kill_meets == 0 || reset_issues != 1)
       fail("a case the test needs never happened");
     if (errors == 0) $display("PASS");

@@ -459,7 +459,8 @@ s_store_done_ready   out  1          report taken
 
 The queue also drives ``m_done_*``, ``m_store_pending`` and its share of
 ``m_busy`` (an entry is held), and takes the issue, commit and kill ports.
-The kill index stays with the pipes.
+It does not take ``s_iss_spec``, which changes nothing in the LSU, or
+``s_kill_index``, which only the pipes use.
 
 Ranges
 ~~~~~~

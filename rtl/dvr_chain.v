@@ -514,32 +514,30 @@ module dvr_chain #(
   assign lk_frac = op_frac_reg[xl_op*FRAC_W+:FRAC_W];
   assign lk_age = rank[xl_tag*TAG_W+:TAG_W];
 
-  // Every group of a cross-lane operand's register group clear of RAW, a
-  // cycle ahead from the next slot contents. Both register groups are
-  // aligned, so register k of an older destination is inside the operand's
-  // group when it is one of its registers, and then only the groups below
-  // the operand's count per register are compared. A slot that issues is
-  // younger than every slot in flight, so the age rows serve the next cycle.
-  wire [NSLOT*NGRP-1:0] closed_next;
-  // The mask operand's fields are not used, since v0 is never read across lanes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NOPS*REG_W-1:0] op_base_next;
-  wire [NOPS*EMUL_W-1:0] op_emul_next;
-  wire [NOPS*FRAC_W-1:0] op_frac_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [NOPS-1:0] op_written_next;
-  reg [NOPS-1:0] op_written_reg;
+  // WRITTEN FLAGS
+  // Every group of a cross-lane operand's register group clear of RAW, from
+  // this cycle's closed bitmaps and slot contents, registered for the lookup
+  // of the next cycle. The flag thus lags the closing write's acceptance
+  // pulse by a cycle, which keeps the transfer buffer picks and the issue
+  // request off its flop. A slot that issues is not yet valid, so its flag
+  // stays low until the second cycle after the handshake. Both register
+  // groups are aligned, so register k of an older destination is inside the
+  // operand's group when it is one of its registers, and then only the
+  // groups below the operand's count per register are compared.
+  wire [NOPS-1:0] op_written_now;
+  reg  [NOPS-1:0] op_written_prev_reg;  // op_written_now of the previous cycle
 
   genvar gx;
 
   generate
     for (gx = 0; gx < NOPS; gx = gx + 1) begin : g_written
       if (gx % NOPND == NOPND - 1) begin : g_mask
-        assign op_written_next[gx] = 1'b0;
+        // v0 is never read across lanes
+        assign op_written_now[gx] = 1'b0;
       end else begin : g_source
-        wire [REG_W-1:0] base = op_base_next[gx*REG_W+:REG_W];
-        wire [EMUL_W-1:0] emul = op_emul_next[gx*EMUL_W+:EMUL_W];
-        wire [FRAC_W-1:0] frac = op_frac_next[gx*FRAC_W+:FRAC_W];
+        wire [REG_W-1:0] base = op_base_reg[gx*REG_W+:REG_W];
+        wire [EMUL_W-1:0] emul = op_emul_reg[gx*EMUL_W+:EMUL_W];
+        wire [FRAC_W-1:0] frac = op_frac_reg[gx*FRAC_W+:FRAC_W];
         wire [NSLOT-1:0] open_hit;
         reg [WPR-1:0] in_register;  // groups of a register inside the operand
 
@@ -563,23 +561,24 @@ module dvr_chain #(
             end
           end
 
-          assign open_hit[gp] = |(covered & ~closed_next[gp*NGRP+:NGRP]);
+          assign open_hit[gp] = |(covered & ~closed_reg[gp*NGRP+:NGRP]);
         end
 
-        assign op_written_next[gx] = ~|(open_hit & older[(gx/NOPND)*NSLOT+:NSLOT]);
+        assign op_written_now[gx] = valid_reg[gx/NOPND] &
+            ~|(open_hit & older[(gx/NOPND)*NSLOT+:NSLOT]);
       end
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      op_written_reg <= {NOPS{1'b0}};
+      op_written_prev_reg <= {NOPS{1'b0}};
     end else begin
-      op_written_reg <= op_written_next;
+      op_written_prev_reg <= op_written_now;
     end
   end
 
-  assign lk_written = op_written_reg[xl_op] & ~drain_hold[xl_tag];
+  assign lk_written = op_written_prev_reg[xl_op] & ~drain_hold[xl_tag];
 
   // OLDEST OPEN TAG
   // Taken from the slots of the next cycle, the one being issued included,
@@ -975,11 +974,7 @@ module dvr_chain #(
       .op_hold_reg(op_hold_reg),
       .op_eew_reg(op_eew_reg),
       .op_emul_reg(op_emul_reg),
-      .op_frac_reg(op_frac_reg),
-      .closed_next(closed_next),
-      .op_base_next(op_base_next),
-      .op_emul_next(op_emul_next),
-      .op_frac_next(op_frac_next)
+      .op_frac_reg(op_frac_reg)
   );
 
   // COMMIT

@@ -88,11 +88,7 @@ module dvr_slots #(
     op_hold_reg,
     op_eew_reg,
     op_emul_reg,
-    op_frac_reg,
-    closed_next,
-    op_base_next,
-    op_emul_next,
-    op_frac_next
+    op_frac_reg
 );
   `include "dvr_defs.vh"
 
@@ -200,12 +196,6 @@ module dvr_slots #(
   output [NOPS*3-1:0] op_eew_reg;
   output [NOPS*EMUL_W-1:0] op_emul_reg;
   output [NOPS*FRAC_W-1:0] op_frac_reg;
-
-  // NEXT CONTENTS, FOR THE CROSS-LANE LOOKUP
-  output [NSLOT*NGRP-1:0] closed_next;
-  output [NOPS*REG_W-1:0] op_base_next;
-  output [NOPS*EMUL_W-1:0] op_emul_next;
-  output [NOPS*FRAC_W-1:0] op_frac_next;
 
   // DESTINATIONS
   reg [NSLOT-1:0] vd_en_reg;

@@ -214,6 +214,7 @@ module tb #(
   int m_op_eew[NSLOT][NOPND];
   int m_op_emul[NSLOT][NOPND];  // log2 of the registers in the group
   int m_op_frac[NSLOT][NOPND];  // log2 of 1 / EMUL for a fraction
+  bit m_written_prev[NSLOT][NOPND];  // register group clear of RAW in the last cycle
 
   bit m_spec[NSLOT];
   bit m_touched[NSLOT][NGRP];  // group saved since issue
@@ -271,6 +272,7 @@ module tb #(
     end
     m_kill_rec   = 0;
     foreach (m_drain_hold[s]) m_drain_hold[s] = 0;
+    foreach (m_written_prev[s, o]) m_written_prev[s][o] = 0;
     m_res_take   = 0;
     e_res_take   = 0;
     e_kill_valid = 0;
@@ -1489,11 +1491,8 @@ module tb #(
         released = !m_op_held[t][o] || (rel_valid && rel_tag == t && rel_opnd == o);
         if (rel_valid && rel_tag == t && rel_opnd == o && m_op_held[t][o]) cov_xl_bypass++;
         if (m_op_frac[t][o] != 0) cov_xl_frac++;
-        // Every group of the register group clear of RAW
-        count = ((WPR << m_op_emul[t][o]) >> m_op_frac[t][o]) > 0 ?
-            (WPR << m_op_emul[t][o]) >> m_op_frac[t][o] : 1;
-        written = !m_drain_hold[t];
-        for (int w = 0; w < count; w++) if (m_writer_open(t, m_op_reg[t][o] * WPR + w)) written = 0;
+        // Every group of the register group clear of RAW in the last cycle
+        written = m_written_prev[t][o] && !m_drain_hold[t];
         if (lk_written !== written)
           fail($sformatf("lk_written %b for tag %0d opnd %0d, model %b", lk_written, t, o, written));
         if (lk_released !== released || lk_base != m_op_reg[t][o] ||
@@ -1531,6 +1530,15 @@ module tb #(
                open
                ));
       end
+    end
+
+    // Written flags for the next cycle, from this cycle's slots
+    foreach (m_written_prev[s, n]) begin
+      m_written_prev[s][n] = m_valid[s] && m_op_xl[s][n];
+      count = ((WPR << m_op_emul[s][n]) >> m_op_frac[s][n]) > 0 ?
+          (WPR << m_op_emul[s][n]) >> m_op_frac[s][n] : 1;
+      for (int w = 0; w < count && m_written_prev[s][n]; w++)
+        if (m_writer_open(s, m_op_reg[s][n] * WPR + w)) m_written_prev[s][n] = 0;
     end
   endtask
 

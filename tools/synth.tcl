@@ -244,3 +244,20 @@ section $file bank_in
 report_checks -to $bank_registers -digits 1 >> $file
 section $file bank_out
 report_checks -from $bank_registers -digits 1 >> $file
+
+# CROSS-LANE PATHS
+# The operand lookup, the RAW query of the candidate words and the read-port wait counts reach
+# the cross-lane port without a flop between the units, so each gets its own report.
+set xlane_registers [registers_matching {^u_xlane[./]}]
+set xlane_inputs [ports_of {s_xl_valid s_xl_tag s_xl_opnd s_xl_index s_xl_last}]
+section $file cross_lane_ready
+report_checks -to [ports_of s_xl_ready] -digits 1 >> $file
+section $file cross_lane_query
+report_checks -from [registers_matching {^u_xlane[./](up|down)_word_reg}] \
+  -to [ports_of s_xl_ready] -digits 1 >> $file
+section $file cross_lane_decode
+report_checks -from $xlane_inputs -to $xlane_registers -digits 1 >> $file
+section $file cross_lane_waits
+report_checks -to [registers_matching {^u_xlane[./](wait|urgent_in)_reg}] -digits 1 >> $file
+section $file cross_lane_written
+report_checks -to [registers_matching {^u_chain[./]op_written_prev_reg}] -digits 1 >> $file

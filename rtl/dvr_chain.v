@@ -59,8 +59,10 @@ module dvr_chain #(
     rd_grant,
     xl_tag,
     xl_opnd,
+    xl_index,
     lk_inflight,
     lk_xlane,
+    lk_in_range,
     lk_released,
     lk_drop,
     lk_written,
@@ -153,6 +155,8 @@ module dvr_chain #(
   localparam [GRP_W-1:0] GRP_TWO = 2;
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
+  localparam integer COUNT_W = $clog2(VL_W + 1);  // log2 of an element count
+  localparam integer REG_BYTES_LOG = $clog2(VLEN / 8);
 
   // CLOCK AND RESET
   input clk;
@@ -210,8 +214,10 @@ module dvr_chain #(
   // CROSS-LANE LOOKUP, RAW AND RELEASE
   input [TAG_W-1:0] xl_tag;
   input [OPND_W-1:0] xl_opnd;
+  input [VL_W-1:0] xl_index;
   output lk_inflight;
   output lk_xlane;
+  output lk_in_range;  // xl_index inside the register group
   output lk_released;
   output lk_drop;
   output lk_written;
@@ -513,6 +519,53 @@ module dvr_chain #(
   assign lk_emul = op_emul_reg[xl_op*EMUL_W+:EMUL_W];
   assign lk_frac = op_frac_reg[xl_op*FRAC_W+:FRAC_W];
   assign lk_age = rank[xl_tag*TAG_W+:TAG_W];
+
+  // RANGE CHECK
+  // A register group holds 2 ** n elements at its EEW, so index i is in range
+  // when no bit of i at or above n is set. Every operand masks the index with
+  // its own n, and the lookup selects one answer, which keeps the index
+  // arithmetic off the tag. n is 0 when a fraction holds less than one
+  // element, and at most VL_W.
+  function [COUNT_W-1:0] count_log;
+    input [2:0] eew;
+    input [EMUL_W-1:0] emul;
+    input [FRAC_W-1:0] frac;
+    integer up;
+    integer down;
+    integer size;
+    integer bits;
+    begin
+      up   = {{(32 - EMUL_W) {1'b0}}, emul};
+      down = {{(32 - FRAC_W) {1'b0}}, frac};
+      size = {30'd0, eew[1:0]};
+      if (eew == EEW_1) begin
+        bits = REG_BYTES_LOG + up - down + 3;
+      end else begin
+        bits = REG_BYTES_LOG + up - down - size;
+      end
+      if (bits < 0) begin
+        count_log = {COUNT_W{1'b0}};
+      end else if (bits > VL_W) begin
+        count_log = VL_W[COUNT_W-1:0];
+      end else begin
+        count_log = bits[COUNT_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [NOPS-1:0] op_in_range;
+
+  always @* begin : p_in_range
+    integer i;
+    reg [VL_W-1:0] above;  // index bits at or above n
+    for (i = 0; i < NOPS; i = i + 1) begin
+      above = {VL_W{1'b1}} << count_log(op_eew_reg[i*3+:3], op_emul_reg[i*EMUL_W+:EMUL_W],
+                                        op_frac_reg[i*FRAC_W+:FRAC_W]);
+      op_in_range[i] = (xl_index & above) == {VL_W{1'b0}};
+    end
+  end
+
+  assign lk_in_range = op_in_range[xl_op];
 
   // WRITTEN FLAGS
   // Every group of a cross-lane operand's register group clear of RAW, from

@@ -280,6 +280,7 @@ module dvr_top #(
   // CROSS-LANE HOOKS
   wire lk_inflight;
   wire lk_xlane;
+  wire lk_in_range;
   wire lk_released;
   wire lk_drop;
   wire lk_written;
@@ -425,8 +426,10 @@ module dvr_top #(
       .rd_grant(rd_grant),
       .xl_tag(s_xl_tag),
       .xl_opnd(s_xl_opnd),
+      .xl_index(s_xl_index),
       .lk_inflight(lk_inflight),
       .lk_xlane(lk_xlane),
+      .lk_in_range(lk_in_range),
       .lk_released(lk_released),
       .lk_drop(lk_drop),
       .lk_written(lk_written),
@@ -681,6 +684,7 @@ module dvr_top #(
       .m_xl_err_code(m_xl_err_code),
       .lk_inflight(lk_inflight),
       .lk_xlane(lk_xlane),
+      .lk_in_range(lk_in_range),
       .lk_released(lk_released),
       .lk_drop(lk_drop),
       .lk_written(lk_written),

@@ -26,6 +26,7 @@ module dvr_xlane #(
     m_xl_err_code,
     lk_inflight,
     lk_xlane,
+    lk_in_range,
     lk_released,
     lk_drop,
     lk_written,
@@ -57,7 +58,7 @@ module dvr_xlane #(
   localparam integer BYTE_W = VL_W + 3;  // byte offset o of an element
   localparam integer EMUL_W = 2;  // log2 of the registers in the group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
-  localparam integer MAP_W = WORD_W + BANK_W + ROW_W;
+  localparam integer MAP_W = BANK_W + ROW_W;  // bank and row of a word
   localparam integer STAGES = XL_LATENCY - 1;  // handshake to shift stage
   localparam integer WAIT_W = $clog2(NR + 1);
   localparam [WAIT_W-1:0] WAIT_URGENT = NR[WAIT_W-1:0];
@@ -74,6 +75,8 @@ module dvr_xlane #(
   localparam [GRPX_W-1:0] REG_GROUPS = WPR[GRPX_W-1:0];
   localparam integer VLEN_BYTES = VLEN / 8;
   localparam [BYTE_W-1:0] REG_BYTES = VLEN_BYTES[BYTE_W-1:0];
+  localparam integer WPR_LAST = WPR - 1;
+  localparam [GRPX_W-1:0] GROUP_LAST = WPR_LAST[GRPX_W-1:0];  // low bits of a register's last group
 
   localparam integer REQ_A = 0;  // upper candidate H + 1, or the far window's G
   localparam integer REQ_B = 1;  // lower candidate H - 1, or the far window's G + 1
@@ -95,6 +98,7 @@ module dvr_xlane #(
 
   input lk_inflight;
   input lk_xlane;
+  input lk_in_range;  // index inside the register group
   input lk_released;
   input lk_drop;
   input lk_written;  // every group of the operand clear of RAW
@@ -144,14 +148,6 @@ module dvr_xlane #(
     begin
       whole = (REG_GROUPS << emul) >> frac;
       group_count = (whole == {GRPX_W{1'b0}}) ? GROUP_ONE : whole;
-    end
-  endfunction
-
-  function [BYTE_W-1:0] group_bytes;
-    input [EMUL_W-1:0] emul;
-    input [FRAC_W-1:0] frac;
-    begin
-      group_bytes = (REG_BYTES << emul) >> frac;
     end
   endfunction
 
@@ -241,32 +237,64 @@ module dvr_xlane #(
     end
   endgenerate
 
-  // Word, bank and row of group J of the operand based at base. Groups past
-  // the register group give a map that is never requested.
-  function [MAP_W-1:0] group_map;
+  // Word of group J of the operand based at base. Groups past the register
+  // group give a word that is never requested.
+  function [WORD_W-1:0] group_word;
     input [REG_W-1:0] base;
     input [GRPX_W-1:0] group;
-    input [NREGS*BANK_W-1:0] offsets;
     reg [WORD_W+GRPX_W-1:0] sum;
-    reg [WORD_W-1:0] word;
-    reg [REG_W-1:0] register;
-    reg [BANK_W-1:0] group_low;  // group index inside the register, mod BANKS
-    reg [BANK_W-1:0] bank;
-    reg [ROW_W-1:0] row;
-    integer b;
     begin
       sum = {{(WORD_W + GRPX_W - REG_W) {1'b0}}, base} << WPR_LOG;
       sum = sum + {{WORD_W{1'b0}}, group};
-      word = sum[WORD_W-1:0];
+      group_word = sum[WORD_W-1:0];
+    end
+  endfunction
+
+  // Bank of a word
+  function [BANK_W-1:0] word_bank;
+    input [WORD_W-1:0] word;
+    input [NREGS*BANK_W-1:0] offsets;
+    reg [REG_W-1:0] register;
+    reg [BANK_W-1:0] group_low;  // group index inside the register, mod BANKS
+    integer b;
+    begin
       register = word[WORD_W-1-:REG_W];
       for (b = 0; b < BANK_W; b = b + 1) begin
         group_low[b] = (b < WPR_LOG) && word[b];
       end
-      bank = offsets[register*BANK_W+:BANK_W] + group_low;
-      row = (ROWS > 1) ? word[WORD_W-1-:ROW_W] : {ROW_W{1'b0}};
-      group_map = {word, bank, row};
+      word_bank = offsets[register*BANK_W+:BANK_W] + group_low;
     end
   endfunction
+
+  // Bank and row of a word
+  function [MAP_W-1:0] word_map;
+    input [WORD_W-1:0] word;
+    input [NREGS*BANK_W-1:0] offsets;
+    reg [ROW_W-1:0] row;
+    begin
+      row = (ROWS > 1) ? word[WORD_W-1-:ROW_W] : {ROW_W{1'b0}};
+      word_map = {word_bank(word, offsets), row};
+    end
+  endfunction
+
+  // REGISTER BOUNDARIES
+  // pair_after[r] is set when the last group of register r and group 0 of
+  // register r + 1 lie in one bank.
+  wire [NREGS-1:0] pair_after;
+
+  generate
+    for (r = 0; r < NREGS; r = r + 1) begin : g_boundary
+      if (r == NREGS - 1) begin : g_top
+        assign pair_after[r] = 1'b0;
+      end else begin : g_inner
+        localparam integer NEXT = (r + 1) * WPR;  // word of group 0 of r + 1
+        localparam integer LAST = NEXT - 1;
+        wire [BANK_W-1:0] last_bank = word_bank(LAST[WORD_W-1:0], reg_offset);
+        wire [BANK_W-1:0] next_bank = word_bank(NEXT[WORD_W-1:0], reg_offset);
+        assign pair_after[r] = last_bank == next_bank;
+      end
+    end
+  endgenerate
 
   // READ-PORT WAITS
   // The stage's request takes its banks ahead of every read port, so it
@@ -324,42 +352,35 @@ module dvr_xlane #(
   reg [GRPX_W-1:0] ctx_count_next;
   reg [GRPX_W-1:0] held_reg;  // upper group H of the last window
   reg [GRPX_W-1:0] held_next;
-  reg [MAP_W-1:0] up_map_reg;  // word, bank and row of H + 1
-  reg [MAP_W-1:0] up_map_next;
-  reg [MAP_W-1:0] down_map_reg;  // and of H - 1
-  reg [MAP_W-1:0] down_map_next;
-  reg [VL_W-1:0] group_mask_reg;  // index bits of the group at the stream's EEW
-  reg [VL_W-1:0] group_mask_next;
-  reg [VL_W-1:0] offset_mask_reg;
-  reg [VL_W-1:0] offset_mask_next;
-  reg [VL_W-1:0] target_held_reg;  // H, H - 1 and H + 1 in index position
-  reg [VL_W-1:0] target_held_next;
-  reg [VL_W-1:0] target_down_reg;
-  reg [VL_W-1:0] target_down_next;
-  reg [VL_W-1:0] target_up_reg;
-  reg [VL_W-1:0] target_up_next;
+  reg [WORD_W-1:0] up_word_reg;  // word of H + 1
+  reg [WORD_W-1:0] up_word_next;
+  reg [WORD_W-1:0] down_word_reg;  // and of H - 1
+  reg [WORD_W-1:0] down_word_next;
 
   // REQUEST STAGE
   reg st_valid_reg;  // a window was taken in the last cycle
-  reg st_a_reg;  // its bank requests in the first bank cycle
+  reg st_a_reg;  // requester A asks for its bank in this cycle
   reg st_b_reg;
-  reg st_pair_reg;  // B waits a cycle, since A and B share a bank
-  reg st_second_reg;  // the pair's second bank cycle
+  reg st_pair_reg;  // B asks in the next cycle, since A and B share a bank
   reg st_last_reg;
   reg [TAG_W-1:0] st_tag_reg;
   reg [OPND_W-1:0] st_opnd_reg;
-  reg [BANK_W+ROW_W-1:0] st_a_map_reg;  // bank and row
-  reg [BANK_W+ROW_W-1:0] st_b_map_reg;
+  reg [MAP_W-1:0] st_a_map_reg;
+  reg [MAP_W-1:0] st_b_map_reg;
+  reg rel_valid_reg;  // the window with last has its last grant in this cycle
 
   // LOOKUP DECODE
   // The lookup fields decide the errors and decode a far window into the
   // stage, off the path to the ready.
+  // The byte offset's bits above the group count belong to an index that
+  // is out of range.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [BYTE_W-1:0] lk_byte = element_byte(s_xl_index, lk_eew);
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [DB_LOG-1:0] lk_shift = lk_byte[DB_LOG-1:0];
   wire [GRPX_W-1:0] lk_count = group_count(lk_emul, lk_frac);
   wire [GRPX_W-1:0] lk_group = lk_byte[DB_LOG+:GRPX_W];
   wire [GRPX_W-1:0] lk_group_up = lk_group + GROUP_ONE;
-  wire lk_in_range = lk_byte < group_bytes(lk_emul, lk_frac);
   wire lk_upper = (lk_shift != {DB_LOG{1'b0}}) && (lk_group_up < lk_count);
 
   // A window with last in the stage has not yet reached the lookup as a
@@ -389,21 +410,26 @@ module dvr_xlane #(
   // NEAR WINDOW DECODE
   // Only the index is late here. The stream's EEW is fixed, so the group
   // compares run on the raw index bits against H - 1, H and H + 1 shifted
-  // into index position, all from flops.
-  wire near_aligned = (s_xl_index & offset_mask_reg) == {VL_W{1'b0}};
-
+  // into index position, which the stream flops give early in the cycle.
   wire [GRPX_W-1:0] held_up = held_reg + GROUP_ONE;
   wire [GRPX_W-1:0] held_up2 = held_reg + GROUP_TWO;
   wire [GRPX_W-1:0] held_down = held_reg - GROUP_ONE;
-  wire [GRPX_W-1:0] held_down2 = held_reg - GROUP_TWO;
   wire down_exists = held_reg != {GRPX_W{1'b0}};
   wire up_exists = held_up < ctx_count_reg;
   wire up2_exists = held_up2 < ctx_count_reg;
 
+  wire [VL_W-1:0] group_bits = group_mask(ctx_eew_reg);
+  wire [VL_W-1:0] offset_bits = offset_mask(ctx_eew_reg);
+  wire [VL_W-1:0] target_held = group_target(held_reg, ctx_eew_reg);
+  wire [VL_W-1:0] target_down = group_target(held_down, ctx_eew_reg);
+  wire [VL_W-1:0] target_up = group_target(held_up, ctx_eew_reg);
+
+  wire near_aligned = (s_xl_index & offset_bits) == {VL_W{1'b0}};
+
   wire ctx_match = ctx_valid_reg && s_xl_tag == ctx_tag_reg && s_xl_opnd == ctx_opnd_reg;
-  wire at_held = ((s_xl_index ^ target_held_reg) & group_mask_reg) == {VL_W{1'b0}};
-  wire at_down = down_exists && ((s_xl_index ^ target_down_reg) & group_mask_reg) == {VL_W{1'b0}};
-  wire at_up = up_exists && ((s_xl_index ^ target_up_reg) & group_mask_reg) == {VL_W{1'b0}};
+  wire at_held = ((s_xl_index ^ target_held) & group_bits) == {VL_W{1'b0}};
+  wire at_down = down_exists && ((s_xl_index ^ target_down) & group_bits) == {VL_W{1'b0}};
+  wire at_up = up_exists && ((s_xl_index ^ target_up) & group_bits) == {VL_W{1'b0}};
 
   wire near_up_new = at_held && !near_aligned && up_exists;  // lower held, upper H + 1
   wire near_up_only = at_up && (near_aligned || !up2_exists);  // lower H + 1 alone
@@ -421,17 +447,22 @@ module dvr_xlane #(
   wire far_stop = urgent_in_reg[2];
   wire stage_busy = st_pair_reg;
 
-  reg req_go;
+  // The range check comes last, so it only selects between the answers for
+  // an index inside and past the register group.
+  wire inside_err = !lk_inflight || !lk_xlane || lk_released || st_releasing;
+  reg go_inside;
 
   always @* begin
-    if (req_err) begin
-      req_go = !urgent_in_reg[0];
+    if (inside_err) begin
+      go_inside = !urgent_in_reg[0];
     end else if (near_hit) begin
-      req_go = near_clear && !near_stop;
+      go_inside = near_clear && !near_stop;
     end else begin
-      req_go = lk_written && !far_stop;
+      go_inside = lk_written && !far_stop;
     end
   end
+
+  wire req_go = lk_in_range ? go_inside : !urgent_in_reg[0];
 
   assign s_xl_ready = req_live && !stage_busy && req_go;
 
@@ -440,25 +471,32 @@ module dvr_xlane #(
   wire take_near = take_ok && near_hit;
   wire take_far = take_ok && !near_hit;
 
-  // FAR WINDOW MAPS
-  // Groups G - 1 to G + 2 of the request: G and G + 1 for the stage, and
-  // the candidates around the new held group.
-  wire [MAP_W-1:0] map_far_down = group_map(lk_base, lk_group - GROUP_ONE, reg_offset);
-  wire [MAP_W-1:0] map_far_lower = group_map(lk_base, lk_group, reg_offset);
-  wire [MAP_W-1:0] map_far_upper = group_map(lk_base, lk_group_up, reg_offset);
-  wire [MAP_W-1:0] map_far_up2 = group_map(lk_base, lk_group + GROUP_TWO, reg_offset);
-  wire far_pair = lk_upper &&
-      map_far_lower[ROW_W+:BANK_W] == map_far_upper[ROW_W+:BANK_W];
+  // FAR WINDOW DECODE
+  // Words of G - 1 to G + 2: G and G + 1 for the stage, and the candidates
+  // around the new held group. lk_upper comes last, so it only selects
+  // among words already formed.
+  wire [WORD_W-1:0] word_far_down = group_word(lk_base, lk_group - GROUP_ONE);
+  wire [WORD_W-1:0] word_far_lower = group_word(lk_base, lk_group);
+  wire [WORD_W-1:0] word_far_upper = group_word(lk_base, lk_group_up);
+  wire [WORD_W-1:0] word_far_up2 = group_word(lk_base, lk_group + GROUP_TWO);
+  wire [MAP_W-1:0] map_far_lower = word_map(word_far_lower, reg_offset);
+  wire [MAP_W-1:0] map_far_upper = word_map(word_far_upper, reg_offset);
   wire [GRPX_W-1:0] far_held = lk_upper ? lk_group_up : lk_group;
 
-  // NEIGHBOUR MAPS
-  wire [MAP_W-1:0] map_held_down2 = group_map(ctx_base_reg, held_down2, reg_offset);
-  wire [MAP_W-1:0] map_held = group_map(ctx_base_reg, held_reg, reg_offset);
-  wire [MAP_W-1:0] map_held_up2 = group_map(ctx_base_reg, held_up2, reg_offset);
+  // G and G + 1 share a bank only across a register boundary that the map
+  // marks, so the pair needs no bank compare.
+  wire [REG_W-1:0] far_register = lk_base + lk_group[GRPX_W-1:WPR_LOG];
+  wire far_at_last = (lk_group & GROUP_LAST) == GROUP_LAST;
+  wire far_pair = lk_upper && far_at_last && pair_after[far_register];
+
+  // NEIGHBOUR WORDS
+  wire [WORD_W-1:0] word_held_down2 = group_word(ctx_base_reg, held_reg - GROUP_TWO);
+  wire [WORD_W-1:0] word_held = group_word(ctx_base_reg, held_reg);
+  wire [WORD_W-1:0] word_held_up2 = group_word(ctx_base_reg, held_up2);
 
   // STREAM UPDATE
-  // A near window moves H by one group at most, and the candidate maps
-  // follow from the neighbour maps. A far window starts the stream afresh.
+  // A near window moves H by one group at most, and the candidate words
+  // follow from the neighbour words. A far window starts the stream afresh.
   wire near_move_up = near_up_new || near_up_only;
   wire near_move_down = at_down && near_aligned;
 
@@ -470,28 +508,17 @@ module dvr_xlane #(
     ctx_eew_next = ctx_eew_reg;
     ctx_count_next = ctx_count_reg;
     held_next = held_reg;
-    up_map_next = up_map_reg;
-    down_map_next = down_map_reg;
-    group_mask_next = group_mask_reg;
-    offset_mask_next = offset_mask_reg;
-    target_held_next = target_held_reg;
-    target_down_next = target_down_reg;
-    target_up_next = target_up_reg;
+    up_word_next = up_word_reg;
+    down_word_next = down_word_reg;
 
     if (take_near && near_move_up) begin
       held_next = held_up;
-      up_map_next = map_held_up2;
-      down_map_next = map_held;
-      target_held_next = target_up_reg;
-      target_down_next = target_held_reg;
-      target_up_next = group_target(held_up2, ctx_eew_reg);
+      up_word_next = word_held_up2;
+      down_word_next = word_held;
     end else if (take_near && near_move_down) begin
       held_next = held_down;
-      up_map_next = map_held;
-      down_map_next = map_held_down2;
-      target_held_next = target_down_reg;
-      target_down_next = group_target(held_down2, ctx_eew_reg);
-      target_up_next = target_held_reg;
+      up_word_next = word_held;
+      down_word_next = word_held_down2;
     end
 
     if (take_far) begin
@@ -501,19 +528,9 @@ module dvr_xlane #(
       ctx_base_next = lk_base;
       ctx_eew_next = lk_eew;
       ctx_count_next = lk_count;
-      group_mask_next = group_mask(lk_eew);
-      offset_mask_next = offset_mask(lk_eew);
       held_next = far_held;
-      target_held_next = group_target(far_held, lk_eew);
-      target_down_next = group_target(far_held - GROUP_ONE, lk_eew);
-      target_up_next = group_target(far_held + GROUP_ONE, lk_eew);
-      if (lk_upper) begin
-        up_map_next   = map_far_up2;
-        down_map_next = map_far_lower;
-      end else begin
-        up_map_next   = map_far_upper;
-        down_map_next = map_far_down;
-      end
+      up_word_next = lk_upper ? word_far_up2 : word_far_upper;
+      down_word_next = lk_upper ? word_far_lower : word_far_down;
     end
 
     // The operand is released with last, so its stream ends there.
@@ -530,39 +547,40 @@ module dvr_xlane #(
       ctx_valid_reg <= ctx_valid_next;
       held_reg <= held_next;
     end
-    ctx_tag_reg <= ctx_tag_next;
-    ctx_opnd_reg <= ctx_opnd_next;
-    ctx_base_reg <= ctx_base_next;
-    ctx_eew_reg <= ctx_eew_next;
+    ctx_tag_reg   <= ctx_tag_next;
+    ctx_opnd_reg  <= ctx_opnd_next;
+    ctx_base_reg  <= ctx_base_next;
+    ctx_eew_reg   <= ctx_eew_next;
     ctx_count_reg <= ctx_count_next;
-    up_map_reg <= up_map_next;
-    down_map_reg <= down_map_next;
-    group_mask_reg <= group_mask_next;
-    offset_mask_reg <= offset_mask_next;
-    target_held_reg <= target_held_next;
-    target_down_reg <= target_down_next;
-    target_up_reg <= target_up_next;
+    up_word_reg   <= up_word_next;
+    down_word_reg <= down_word_next;
   end
 
   assign raw_tag  = ctx_tag_reg;
-  assign raw_word = {down_map_reg[MAP_W-1-:WORD_W], up_map_reg[MAP_W-1-:WORD_W]};
+  assign raw_word = {down_word_reg, up_word_reg};
 
   // STAGE UPDATE
   // The stage's groups were cleared of RAW at the handshake and stay clear,
-  // so its requests go to the lanes unconditionally.
+  // so its requests go to the lanes unconditionally. Every request and the
+  // release are set a cycle ahead, so that the lanes and the scoreboard take
+  // them from flops.
+  wire [MAP_W-1:0] map_up = word_map(up_word_reg, reg_offset);
+  wire [MAP_W-1:0] map_down = word_map(down_word_reg, reg_offset);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       st_valid_reg  <= 1'b0;
       st_a_reg      <= 1'b0;
       st_b_reg      <= 1'b0;
       st_pair_reg   <= 1'b0;
-      st_second_reg <= 1'b0;
+      rel_valid_reg <= 1'b0;
     end else begin
-      st_valid_reg  <= take_ok;
-      st_a_reg      <= take_far || (take_near && near_need_a);
-      st_b_reg      <= (take_far && lk_upper) || (take_near && near_need_b);
-      st_pair_reg   <= take_far && far_pair;
-      st_second_reg <= st_pair_reg;
+      st_valid_reg <= take_ok;
+      st_a_reg <= take_far || (take_near && near_need_a);
+      st_b_reg <= (take_far && lk_upper && !far_pair) || (take_near && near_need_b) || st_pair_reg;
+      st_pair_reg <= take_far && far_pair;
+      rel_valid_reg <= (take_ok && s_xl_last && !(take_far && far_pair)) ||
+          (st_pair_reg && st_last_reg);
     end
     if (take) begin
       st_last_reg <= s_xl_last;
@@ -570,8 +588,8 @@ module dvr_xlane #(
       st_opnd_reg <= s_xl_opnd;
     end
     if (take_ok) begin
-      st_a_map_reg <= take_far ? map_far_lower[BANK_W+ROW_W-1:0] : up_map_reg[BANK_W+ROW_W-1:0];
-      st_b_map_reg <= take_far ? map_far_upper[BANK_W+ROW_W-1:0] : down_map_reg[BANK_W+ROW_W-1:0];
+      st_a_map_reg <= take_far ? map_far_lower : map_up;
+      st_b_map_reg <= take_far ? map_far_upper : map_down;
     end
   end
 
@@ -579,7 +597,7 @@ module dvr_xlane #(
   // Gated with the reset, as the response valid is, so a window in the
   // stage when reset is asserted reads no bank in the reset cycle.
   assign xl_req[REQ_A] = st_a_reg && rst_n;
-  assign xl_req[REQ_B] = ((st_b_reg && !st_pair_reg) || st_second_reg) && rst_n;
+  assign xl_req[REQ_B] = st_b_reg && rst_n;
   assign xl_bank = {st_b_map_reg[ROW_W+:BANK_W], st_a_map_reg[ROW_W+:BANK_W]};
   assign xl_row = {st_b_map_reg[ROW_W-1:0], st_a_map_reg[ROW_W-1:0]};
 
@@ -587,9 +605,9 @@ module dvr_xlane #(
   // The release comes with the last window's last grant, so a younger
   // writer is accepted no earlier than the cycle of that bank read and
   // reaches no read of the window through the bypass.
-  assign rel_valid = st_last_reg && ((st_valid_reg && !st_pair_reg) || st_second_reg);
-  assign rel_tag   = st_tag_reg;
-  assign rel_opnd  = st_opnd_reg;
+  assign rel_valid = rel_valid_reg;
+  assign rel_tag = st_tag_reg;
+  assign rel_opnd = st_opnd_reg;
 
   // SOURCE SELECTS
   reg [SRC_W-1:0] take_lower_sel;

@@ -44,6 +44,7 @@ module dvr_formal_chain #(
     rd_grant,
     xl_tag,
     xl_opnd,
+    xl_index,
     raw_tag,
     raw_word,
     rel_valid,
@@ -110,6 +111,7 @@ module dvr_formal_chain #(
   input logic [NR-1:0] rd_grant;
   input logic [TAG_W-1:0] xl_tag;
   input logic [OPND_W-1:0] xl_opnd;
+  input logic [VL_W-1:0] xl_index;
   input logic [TAG_W-1:0] raw_tag;
   input logic [XL_REQS*WORD_W-1:0] raw_word;
   input logic rel_valid;
@@ -216,8 +218,10 @@ module dvr_formal_chain #(
       .rd_grant(rd_grant),
       .xl_tag(xl_tag),
       .xl_opnd(xl_opnd),
+      .xl_index(xl_index),
       .lk_inflight(),
       .lk_xlane(),
+      .lk_in_range(),
       .lk_released(),
       .lk_drop(),
       .lk_base(),

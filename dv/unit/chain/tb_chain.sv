@@ -66,8 +66,10 @@ module tb #(
   logic [NR-1:0] rd_grant;
   logic [TAG_W-1:0] xl_tag;
   logic [OPND_W-1:0] xl_opnd;
+  logic [VL_W-1:0] xl_index;
   logic lk_inflight;
   logic lk_xlane;
+  logic lk_in_range;
   logic lk_released;
   logic lk_drop;
   logic lk_written;
@@ -777,6 +779,8 @@ module tb #(
   int cov_release;
   int cov_xl_bypass;  // release seen by the lookup in its own cycle
   int cov_xl_frac;
+  int cov_xl_in_range;
+  int cov_xl_past_range;
 
   function automatic void lane_reset();
     st_reset();
@@ -1188,6 +1192,10 @@ module tb #(
         xl_opnd = OPND_W'(n);
       end
     end
+    xl_index = VL_W'($urandom);
+    if (chance(70) && m_valid[xl_tag] && m_op_xl[xl_tag][xl_opnd])
+      xl_index = VL_W'($urandom_range(2 * m_xl_bytes(xl_tag, xl_opnd) * 8 /
+                                      eew_bits(m_op_eew[xl_tag][xl_opnd])));
     raw_tag = TAG_W'($urandom);
     for (int k = 0; k < XL_REQS; k++) begin
       raw_word[k*WORD_W+:WORD_W] = WORD_W'($urandom_range(NWORD - 1));
@@ -1466,6 +1474,11 @@ module tb #(
     last_ld_save = m_save(ld_tag, ld_group, ld_be);
   endtask
 
+  // Bytes of a cross-lane operand's register group
+  function automatic int m_xl_bytes(int t, int o);
+    return ((VLEN / 8) << m_op_emul[t][o]) >> m_op_frac[t][o];
+  endfunction
+
   // CYCLE CHECK
   // Lookup fields matter only for a tag in flight, and the query only for a
   // reader in flight, since the cross-lane unit checks the tag first.
@@ -1474,6 +1487,7 @@ module tb #(
     bit drop;
     bit released;
     bit written;
+    bit in_range;
     int count;
     t = xl_tag;
     o = xl_opnd;
@@ -1487,6 +1501,14 @@ module tb #(
         fail($sformatf("lk_xlane %b for tag %0d opnd %0d", lk_xlane, t, o));
       if (m_op_xl[t][o]) begin
         cov_xl_lookup++;
+        // Byte o of element i inside the register group
+        in_range = ((m_op_eew[t][o] == 4) ? int'(xl_index) / 8 :
+                    int'(xl_index) * eew_bits(m_op_eew[t][o]) / 8) < m_xl_bytes(t, o);
+        if (lk_in_range !== in_range)
+          fail($sformatf("lk_in_range %b for tag %0d opnd %0d index %0d, model %b",
+                         lk_in_range, t, o, xl_index, in_range));
+        if (in_range) cov_xl_in_range++;
+        else cov_xl_past_range++;
         // A release arriving in this cycle is already seen by the lookup
         released = !m_op_held[t][o] || (rel_valid && rel_tag == t && rel_opnd == o);
         if (rel_valid && rel_tag == t && rel_opnd == o && m_op_held[t][o]) cov_xl_bypass++;
@@ -2946,6 +2968,8 @@ module tb #(
     cov_release = 0;
     cov_xl_bypass = 0;
     cov_xl_frac = 0;
+    cov_xl_in_range = 0;
+    cov_xl_past_range = 0;
     foreach (cov_save[i]) cov_save[i] = 0;
     m_res_bounds();
     $display("reservation bounds for EMUL 1, 2, 4 and 8: %0d %0d %0d %0d of %0d", res_bound[0],
@@ -3038,8 +3062,11 @@ module tb #(
         cov_xl_drop);
     $display("cross-lane lookups in the release cycle %0d, at a fractional EMUL %0d",
              cov_xl_bypass, cov_xl_frac);
+    $display("cross-lane indices in range %0d, past the register group %0d", cov_xl_in_range,
+             cov_xl_past_range);
     if (cov_release == 0 || cov_xl_lookup == 0 || cov_xl_war == 0 || cov_xl_raw == 0 ||
-        cov_xl_clear == 0 || cov_xl_drop == 0 || cov_xl_bypass == 0 || cov_xl_frac == 0)
+        cov_xl_clear == 0 || cov_xl_drop == 0 || cov_xl_bypass == 0 || cov_xl_frac == 0 ||
+        cov_xl_in_range == 0 || cov_xl_past_range == 0)
       fail("a cross-lane case was never seen");
     if (cov_overtake == 0 || cov_multi_leave == 0 || cov_held_back == 0 || cov_reserved == 0)
       fail("a transfer buffer case was never seen");

@@ -63,6 +63,7 @@ module tb #(
   logic [ERR_W-1:0] m_xl_err_code;
   logic lk_inflight;
   logic lk_xlane;
+  logic lk_in_range;
   logic lk_released;
   logic lk_drop;
   logic lk_written;
@@ -108,6 +109,7 @@ module tb #(
       .m_xl_err_code(m_xl_err_code),
       .lk_inflight(lk_inflight),
       .lk_xlane(lk_xlane),
+      .lk_in_range(lk_in_range),
       .lk_released(lk_released),
       .lk_drop(lk_drop),
       .lk_written(lk_written),
@@ -231,6 +233,8 @@ module tb #(
   always_comb begin
     lk_inflight = slot_busy[s_xl_tag];
     lk_xlane = op_decl[s_xl_tag][s_xl_opnd] && op_xl[s_xl_tag][s_xl_opnd];
+    lk_in_range = byte_of(op_eew[s_xl_tag][s_xl_opnd], int'(s_xl_index)) <
+        group_bytes(op_emul[s_xl_tag][s_xl_opnd], op_frac[s_xl_tag][s_xl_opnd]);
     lk_released = op_order[s_xl_tag][s_xl_opnd];
     lk_base = REG_W'(op_base[s_xl_tag][s_xl_opnd]);
     lk_eew = 3'(op_eew[s_xl_tag][s_xl_opnd]);

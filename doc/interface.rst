@@ -363,9 +363,9 @@ and events                                  the next clock edge, held at
 Requesters launch valid and payload from flops and take ready into their own
 next-state logic, so a request arrives early in the cycle and a ready is
 needed only at the requester's flops. A ready that depends on the request of
-the same cycle (the read and load ports) thus has about 990 ps from input to
-output. The write ports' and the cross-lane port's readies come from flops of
-the block and one tag compare. ``rst_n`` is not timed before placement.
+the same cycle (the read, load and cross-lane ports) thus has about 990 ps
+from input to output. The write ports' readies come from flops of the block
+and one tag compare. ``rst_n`` is not timed before placement.
 
 Instruction life
 ----------------
@@ -567,8 +567,9 @@ multiple of DBYTES and G + 1 lies inside the register group. RAW applies to
 every group read. The operand is held against younger writers until the
 request with ``s_xl_last`` is done, or a kill.
 
-The port has a request stage, and ``s_xl_ready`` comes from flops of the
-block and the request's near compare. The stage decodes the request it took,
+The port has a request stage. ``s_xl_ready`` depends on the request
+through the lookup of its tag and operand, which selects flops of the block,
+and the range and near compares of its index. The stage decodes the request it took,
 and the request takes its banks in the next cycle ahead of every other
 requester of those banks. The response comes six cycles after the
 handshake, whatever the window.
@@ -584,9 +585,14 @@ the window's grants could push it past its bound, and:
 
 - for a near window, its new group (if it needs one) is clear of RAW, as a
   read port's next group would be;
-- for any other window, every group of the operand's register group is clear
-  of RAW;
+- for any other window, every group of the operand's register group was
+  clear of RAW in the cycle before;
 - for a request refused with an error, always.
+
+A far window thus sees a closing write one cycle later than a read port
+does. It can be taken from the cycle after the acceptance pulse of the last
+closing write of its register group, and from the second cycle after the
+reader's issue handshake.
 
 The wait limit depends on the banks the window may need. A request that reads
 no bank is not taken while a read-port request has waited NR cycles, a near

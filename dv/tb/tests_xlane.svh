@@ -460,6 +460,7 @@
     int need;
     longint delay;
     int count;
+    int last_close;
     ngrp = 2 * WPR;
     producer = xl_writer(8, 0, 1);
     reader = new_instr(K_READ, 0, 1, vlmax_of(0, 1));
@@ -494,6 +495,24 @@
       count++;
     end
     if (count != ngrp) fail($sformatf("RAW: %0d of %0d windows taken", count, ngrp));
+
+    // The first window is far, so it waits for the whole register group. The
+    // last closing write enters its bank queue in cycle c and its acceptance
+    // pulse comes in c + 1, so the window is taken in c + 2.
+    last_close = 0;
+    for (int k = 0; k < ngrp; k++) if (producer.closed[k] > last_close) last_close = producer.closed[k];
+    foreach (xl.taken[i]) begin
+      if (xl.taken[i].ins != reader) continue;
+      if (xl.taken[i].ready_at != last_close + 2)
+        fail($sformatf(
+             "RAW: first window %s taken at %0d, expected %0d, since the last closing write of the register group was accepted at %0d",
+             xl.taken[i].text(),
+             xl.taken[i].ready_at,
+             last_close + 2,
+             last_close
+             ));
+      break;
+    end
     $display(
         "PERF xlane_hazards %s: %s closing writes, %0d windows, mean %0.2f cycles after the later closing write",
         cfg_name, descending ? string'("descending") : string'("ascending"), count,

@@ -76,7 +76,7 @@ module dvr_xlane #(
   localparam integer VLEN_BYTES = VLEN / 8;
   localparam [BYTE_W-1:0] REG_BYTES = VLEN_BYTES[BYTE_W-1:0];
   localparam integer WPR_LAST = WPR - 1;
-  localparam [GRPX_W-1:0] GROUP_LAST = WPR_LAST[GRPX_W-1:0];  // low bits of a register's last group
+  localparam [GRPX_W-1:0] GROUP_LAST = WPR_LAST[GRPX_W-1:0];  // last group of a register
 
   localparam integer REQ_A = 0;  // upper candidate H + 1, or the far window's G
   localparam integer REQ_B = 1;  // lower candidate H - 1, or the far window's G + 1
@@ -587,9 +587,12 @@ module dvr_xlane #(
       st_tag_reg  <= s_xl_tag;
       st_opnd_reg <= s_xl_opnd;
     end
-    if (take_ok) begin
-      st_a_map_reg <= take_far ? map_far_lower : map_up;
-      st_b_map_reg <= take_far ? map_far_upper : map_down;
+    // The maps matter only under a request, so they load in every cycle
+    // but the first of a pair, whose G + 1 waits here for its grant. This
+    // keeps the ready off their enable.
+    if (!st_pair_reg) begin
+      st_a_map_reg <= near_hit ? map_up : map_far_lower;
+      st_b_map_reg <= near_hit ? map_down : map_far_upper;
     end
   end
 

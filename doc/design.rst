@@ -513,6 +513,45 @@ gain does not reach the target and would cost an interface change, so the
 rule stays as it is. The remaining loss is the stream's order of returns
 through a single load port.
 
+Paths that do not start at a flop
+---------------------------------
+
+Every signal between units leaves a flop, except those below. Each answers
+or counts a request in the cycle it arrives, and a flop would add a cycle
+that the specification does not allow. The budget is what is left of the
+2,604 ps period after the port budgets, 50 ps of clock uncertainty and the
+flop's setup time. The slack is that of the worst path of the row in the
+flat build (``make synth SYNTH_KEEP=``), from the section of ``ports.rpt``
+in the last column. The first row's section covers every path to
+``s_xl_ready``, and its worst path in that run started at the stream flops.
+
+===============  ============================  ====================  ==============  =========  =================
+path             launch                        capture               budget          slack      section
+===============  ============================  ====================  ==============  =========  =================
+lookup to ready  ``s_xl_tag``, ``s_xl_opnd``,  ``s_xl_ready``        990 ps (38%)    +62.7 ps   cross_lane_ready
+                 ``s_xl_index`` and
+                 ``s_kill_*`` through the
+                 ``lk_*`` lookup of
+                 dvr_chain
+lookup to stage  ``s_xl_tag``, ``s_xl_opnd``   stream and stage      1,870 ps (72%)  -55.4 ps   cross_lane_decode
+                 and ``s_xl_index`` through    flops of dvr_xlane
+                 the ``lk_*`` lookup
+RAW query        ``up_word_reg``,              ``s_xl_ready``        1,640 ps (63%)  +463.5 ps  cross_lane_query
+                 ``down_word_reg`` and
+                 ``ctx_tag_reg`` of
+                 dvr_xlane and
+                 ``closed_reg``, through
+                 ``raw_ok`` of dvr_chain
+read-port waits  ``s_rd_*`` through            ``wait_reg`` and      1,870 ps (72%)  +486.1 ps  cross_lane_waits
+                 ``rd_req`` of dvr_chain and   ``urgent_in_reg`` of
+                 ``rd_grant`` of lane 0        dvr_xlane
+===============  ============================  ====================  ==============  =========  =================
+
+The lookup into the stage misses its budget by 55.4 ps, at the bank and row
+of the far window's G + 1 (``st_b_map_reg``), which follow the looked-up
+EEW through the byte offset, the word and the bank map. The other rows are
+met in that run.
+
 Unit ports
 ----------
 
@@ -614,12 +653,16 @@ rd_grant              in    NR                 lane 0's grants (rd_req or
                                                rd_drop)
 xl_tag                in    3                  top's s_xl_tag
 xl_opnd               in    2                  top's s_xl_opnd
+xl_index              in    VL_W               top's s_xl_index
 lk_inflight           out   1                  lookup for dvr_xlane, same cycle
 lk_xlane              out   1
+lk_in_range           out   1                  xl_index inside the register
+                                               group
 lk_released           out   1
 lk_drop               out   1                  tag in this cycle's kill set
-lk_written            out   1                  register group clear of RAW and
-                                               tag not held for the drain
+lk_written            out   1                  register group clear of RAW in
+                                               the last cycle and tag not held
+                                               for the drain
 lk_base               out   REG_W
 lk_eew                out   3
 lk_emul               out   2
@@ -748,17 +791,20 @@ of ``raw_tag``. Unlike the read-port checks they are answered in the same
 cycle and do not take this cycle's closing accepts, so a closing write
 accepted in cycle c clears ``raw_ok`` in c + 1, from ``closed_reg``.
 
-``op_written_reg`` holds a flag per operand, set when no older slot in
-flight has an open group inside the operand's register group. It is
-computed from the next contents that ``dvr_slots`` also exports
-(``closed_next`` and the operand's base, EMUL and fraction codes), so a
-closing write accepted in cycle c sets it in c + 1, as for ``raw_ok``, and
-an operand issued in cycle c has it from c + 1. For every pair of operand
-and older slot, each register of the slot's destination is compared with
-the operand's registers, and the groups of a matching register below the
-operand's count per register are ANDed with the open groups. The flag's
-next state thus follows the write acceptance by an AND-OR over
-NSLOT x NGRP groups.
+``op_written_prev_reg`` holds a flag per operand, set when no older slot in
+flight had an open group inside the operand's register group in the
+previous cycle. For every pair of operand and older slot, each register of
+the slot's destination is compared with the operand's registers, and the
+groups of a matching register below the operand's count per register are
+ANDed with the open groups of ``closed_reg``. The flag is formed from the
+slot flops alone and is low for a slot that is not yet valid, so a closing
+write accepted in cycle c sets it in c + 2 and an operand issued in cycle c
+has it from c + 2 at the earliest. Release 1.0 computed it from the next
+slot contents, a cycle earlier. That put the transfer buffer's pick and the
+issue request in front of an AND-OR over NSLOT x NGRP groups, and the flat
+build missed the clock by 378.5 ps on it (``make synth SYNTH_KEEP=``). The
+far window that waits for the flag is taken a cycle later (Cross-lane reads
+in the specification).
 
 The reservation bound is a seven-entry table, one per EMUL of 1, 2, 4 and
 8 and of 1/2, 1/4 and 1/8, built at elaboration by a constant function over
@@ -1178,7 +1224,9 @@ G, whether G + 1 is needed, and the word, bank and row of each new group.
 The stage asks for those banks in the next cycle, and the lanes grant them
 ahead of every read port and save, so the stage never waits and the
 response keeps a fixed latency. ``xl_req``, ``xl_bank`` and ``xl_row`` are
-stage flops.
+stage flops. The bank and row flops load in every cycle but the first of a
+same-bank pair, since they count only under a request, so the ready does
+not reach their enable.
 
 The bank of group g of register r is (offset(r) + g) mod BANKS, where
 offset(r) is the bank of the register's group 0. The offsets are constants
@@ -1191,8 +1239,9 @@ Near windows
 The unit keeps one stream: the tag and operand of the last window it took,
 the operand's base register, EEW and group count, and the upper group H of
 that window (its only group when it had one). The words of H stay in a
-register at the shift stage. The word, bank and row of H - 1 and H + 1 are
-kept in flops. A request of the same tag and operand whose group G is
+register at the shift stage. The word addresses of H - 1 and H + 1 are kept
+in flops, and their banks and rows are formed from those flops when a near
+window is taken. A request of the same tag and operand whose group G is
 H - 1, H or H + 1 (a near window) then needs at most one new group, always
 H - 1 or H + 1:
 
@@ -1207,13 +1256,15 @@ H + 1    not needed   H + 1       A          H + 1
 =======  ===========  ==========  =========  ======
 
 The stream's EEW is fixed, so the near compare is an equality of the index
-bits that form G with H - 1, H and H + 1, which are kept in flops already
-shifted into index position. When a near window is taken, the candidate
-maps for the next H come from the maps of H - 2, H and H + 2, formed from
-flops. Every other request (the first of a stream, a gather element, a jump
-or another operand) is a far window. Taking it moves the stream to its tag
-and operand, with its upper group as H and the maps of G - 1 to G + 2 as the
-candidates.
+bits that form G with H - 1, H and H + 1 shifted into index position. The
+shifts run on the stream flops and are done long before the index arrives.
+When a near window is taken, the candidate words for the next H come from
+the words of H - 2, H and H + 2, formed from flops. Every other request (the
+first of a stream, a gather element, a jump or another operand) is a far
+window. Taking it moves the stream to its tag and operand, with its upper
+group as H and the words on either side of H as the candidates. Whether the
+window needs G + 1 is known last in the decode, so the words of G - 1 to
+G + 2 are all formed and that flag only selects among them.
 
 Ready
 ^^^^^
@@ -1225,14 +1276,17 @@ clear of RAW and no read-port request of the lane is about to turn urgent:
   candidate, which the scoreboard answers from flops for the candidate words
   (also flops). A window of held groups needs nothing.
 - A far window needs ``lk_written``, a flag per cross-lane operand that the
-  scoreboard computes a cycle ahead: every group of the register group is
-  clear of RAW.
+  scoreboard registers from its slot flops: every group of the register
+  group was clear of RAW in the previous cycle.
 - A refused request needs nothing.
 
 No older writer can reopen a group, so a group clear at the handshake is
 still clear when its bank is read, and the stage's requests go to the
 lanes without a RAW check. The ready thus depends on the request only
-through the lookup, the error compares and the near compare.
+through the lookup, the error compares and the near compare. The range
+check (``lk_in_range``) is the last of them to settle, so the ready is
+formed for an index inside the register group and the range check only
+selects between that answer and the one for a refused request.
 
 The stage is busy in the cycle after a far window whose two groups lie in
 one bank (design review finding R2). Such a window asks for G in the first
@@ -1243,7 +1297,9 @@ v6, v8, v10, v11, v12, v14, v15, v16, v18, v19, v20, v22, v24, v26, v27,
 v28 and v30, so every even-to-odd one and five odd-to-even ones. At wide it
 is the boundary after v15. Large, small and elen32 have none. A register
 group never spans v15 and v16, since both are aligned to every EMUL, so a
-window never needs that pair.
+window never needs that pair. Two groups inside one register always lie in
+different banks, so the unit marks the boundaries with a constant flag per
+register (``pair_after``) and finds a pair without comparing banks.
 
 Read-port bound
 ^^^^^^^^^^^^^^^
@@ -1290,6 +1346,7 @@ held unchanged until it is taken, unless its tag is killed.
 The request with ``s_xl_last`` ends the stream. The release (``rel_valid``
 with the tag and operand) comes with its last grant, in t + 1, or t + 2 for
 a pair, and the scoreboard clears the hold flag at the end of that cycle.
+Like the bank requests, the release is set a cycle ahead into a flop.
 A younger write is thus accepted no earlier than the bank read of the last
 grant and never reaches it through the bypass. The stage itself refuses a
 request of the same operand in t + 1 with ERR_ORDER, because the release of
@@ -1303,16 +1360,23 @@ The scoreboard provides the following.
 
 - Operand lookup for ``s_xl_tag`` and ``s_xl_opnd`` in the same cycle, as
   for a read port: ``lk_inflight``, ``lk_xlane`` (declared with the
-  cross-lane flag), ``lk_released``, ``lk_written``, ``lk_base``,
-  ``lk_eew``, ``lk_emul`` (log2 of the registers in the group, 0 for a
-  fraction and for EEW 1) and ``lk_frac`` (log2 of 1 / EMUL for a fraction,
-  0 otherwise). ``lk_released`` is high once the hold flag is clear, and
-  also in the cycle of a ``rel_valid`` that names the same tag and operand.
-- ``lk_written`` comes from a flop per cross-lane operand, computed a cycle
-  ahead from the next closed bitmap: no older slot in flight has an open
-  group inside the operand's register group. An operand issued in the cycle
-  is checked against every slot in flight. The lookup ANDs it with the
-  restore-drain hold of the tag.
+  cross-lane flag), ``lk_in_range``, ``lk_released``, ``lk_written``,
+  ``lk_base``, ``lk_eew``, ``lk_emul`` (log2 of the registers in the group,
+  0 for a fraction and for EEW 1) and ``lk_frac`` (log2 of 1 / EMUL for a
+  fraction, 0 otherwise). ``lk_released`` is high once the hold flag is
+  clear, and also in the cycle of a ``rel_valid`` that names the same tag
+  and operand.
+- ``lk_in_range``, high when ``s_xl_index`` lies inside the operand's
+  register group. The element count of a register group is a power of two,
+  2 ** n, so the check needs no byte offset. Each operand forms its n from
+  its EEW, EMUL and fraction flops and tests the index against it, and the
+  lookup selects one answer. Release 1.0 decoded the range from the
+  looked-up fields, and that decode after the tag's select missed the
+  output budget of ``s_xl_ready``.
+- ``lk_written`` comes from a flop per cross-lane operand, formed from
+  ``closed_reg`` and the slot flops: no older slot in flight had an open
+  group inside the operand's register group in the previous cycle. The
+  lookup ANDs it with the restore-drain hold of the tag.
 - ``lk_drop``, high when the request's tag is in the set killed by this
   cycle's kill handshake. The request is neither taken nor answered.
 - RAW readiness of two query words. ``raw_ok[k]`` is high when no older
@@ -1336,9 +1400,12 @@ port                  dir   width            meaning
 ====================  ====  ===============  ====================================
 lk_inflight           in    1                lookup of s_xl_tag, same cycle
 lk_xlane              in    1                operand declared cross-lane
+lk_in_range           in    1                s_xl_index inside the register
+                                             group
 lk_released           in    1                operand's last request taken
 lk_drop               in    1                tag killed in this cycle
-lk_written            in    1                register group clear of RAW
+lk_written            in    1                register group clear of RAW in
+                                             the last cycle
 lk_base               in    REG_W            base register
 lk_eew                in    3                EEW code
 lk_emul               in    2                log2 of the registers in the group
@@ -1346,7 +1413,8 @@ lk_frac               in    2                log2 of 1 / EMUL for a fraction
 raw_tag               out   3                reader of the query words, flops
 raw_word              out   2 x WORD_W       H + 1 and H - 1, flops
 raw_ok                in    2                query word clear of RAW, early
-rel_valid             out   1                release, with the last grant
+rel_valid             out   1                release, with the last grant,
+                                             flop
 rel_tag               out   3
 rel_opnd              out   2
 kill_valid            in    1                rollback, cycle after the handshake

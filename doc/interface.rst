@@ -569,9 +569,9 @@ request with ``s_xl_last`` is done, or a kill.
 
 The port has a request stage. ``s_xl_ready`` depends on the request
 through the lookup of its tag and operand, which selects flops of the block,
-and the range and near compares of its index. The stage decodes the request it took,
-and the request takes its banks in the next cycle ahead of every other
-requester of those banks. The response comes six cycles after the
+and the range and near compares of its index. The stage decodes the request
+it took, and the request takes its banks in the next cycle ahead of every
+other requester of those banks. The response comes six cycles after the
 handshake, whatever the window.
 
 The port holds the upper group of its last window (its only group when it

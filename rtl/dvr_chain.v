@@ -62,8 +62,10 @@ module dvr_chain #(
     rd_grant,
     xl_tag,
     xl_opnd,
+    xl_index,
     lk_inflight,
     lk_xlane,
+    lk_in_range,
     lk_released,
     lk_drop,
     lk_written,
@@ -158,6 +160,8 @@ module dvr_chain #(
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
   localparam integer QCNT_W = $clog2(WQ_DEPTH + 1);
+  localparam integer COUNT_W = $clog2(VL_W + 1);  // log2 of an element count
+  localparam integer REG_BYTES_LOG = $clog2(VLEN / 8);
 
   // CLOCK AND RESET
   input clk;
@@ -218,8 +222,10 @@ module dvr_chain #(
   // CROSS-LANE LOOKUP, RAW AND RELEASE
   input [TAG_W-1:0] xl_tag;
   input [OPND_W-1:0] xl_opnd;
+  input [VL_W-1:0] xl_index;
   output lk_inflight;
   output lk_xlane;
+  output lk_in_range;  // xl_index inside the register group
   output lk_released;
   output lk_drop;
   output lk_written;
@@ -575,32 +581,77 @@ module dvr_chain #(
   assign lk_emul = op_emul_reg[xl_op*EMUL_W+:EMUL_W];
   assign lk_frac = op_frac_reg[xl_op*FRAC_W+:FRAC_W];
 
-  // Every group of a cross-lane operand's register group clear of RAW, a
-  // cycle ahead from the next slot contents. Both register groups are
-  // aligned, so register k of an older destination is inside the operand's
-  // group when it is one of its registers, and then only the groups below
-  // the operand's count per register are compared. A slot that issues is
-  // younger than every slot in flight, so the age rows serve the next cycle.
-  wire [NSLOT*NGRP-1:0] closed_next;
-  // The mask operand's fields are not used, since v0 is never read across lanes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [NOPS*REG_W-1:0] op_base_next;
-  wire [NOPS*EMUL_W-1:0] op_emul_next;
-  wire [NOPS*FRAC_W-1:0] op_frac_next;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [NOPS-1:0] op_written_next;
-  reg [NOPS-1:0] op_written_reg;
+  // RANGE CHECK
+  // A register group holds 2 ** n elements at its EEW, so index i is in range
+  // when no bit of i at or above n is set. Every operand masks the index with
+  // its own n, and the lookup selects one answer, which keeps the index
+  // arithmetic off the tag. n is 0 when a fraction holds less than one
+  // element, and at most VL_W.
+  function [COUNT_W-1:0] count_log;
+    input [2:0] eew;
+    input [EMUL_W-1:0] emul;
+    input [FRAC_W-1:0] frac;
+    integer up;
+    integer down;
+    integer size;
+    integer bits;
+    begin
+      up   = {{(32 - EMUL_W) {1'b0}}, emul};
+      down = {{(32 - FRAC_W) {1'b0}}, frac};
+      size = {30'd0, eew[1:0]};
+      if (eew == EEW_1) begin
+        bits = REG_BYTES_LOG + up - down + 3;
+      end else begin
+        bits = REG_BYTES_LOG + up - down - size;
+      end
+      if (bits < 0) begin
+        count_log = {COUNT_W{1'b0}};
+      end else if (bits > VL_W) begin
+        count_log = VL_W[COUNT_W-1:0];
+      end else begin
+        count_log = bits[COUNT_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [NOPS-1:0] op_in_range;
+
+  always @* begin : p_in_range
+    integer i;
+    reg [VL_W-1:0] above;  // index bits at or above n
+    for (i = 0; i < NOPS; i = i + 1) begin
+      above = {VL_W{1'b1}} << count_log(op_eew_reg[i*3+:3], op_emul_reg[i*EMUL_W+:EMUL_W],
+                                        op_frac_reg[i*FRAC_W+:FRAC_W]);
+      op_in_range[i] = (xl_index & above) == {VL_W{1'b0}};
+    end
+  end
+
+  assign lk_in_range = op_in_range[xl_op];
+
+  // WRITTEN FLAGS
+  // Every group of a cross-lane operand's register group clear of RAW, from
+  // this cycle's closed bitmaps and slot contents, registered for the lookup
+  // of the next cycle. The flag thus lags the closing write's acceptance
+  // pulse by a cycle, which keeps the transfer buffer picks and the issue
+  // request off its flop. A slot that issues is not yet valid, so its flag
+  // stays low until the second cycle after the handshake. Both register
+  // groups are aligned, so register k of an older destination is inside the
+  // operand's group when it is one of its registers, and then only the
+  // groups below the operand's count per register are compared.
+  wire [NOPS-1:0] op_written_now;
+  reg  [NOPS-1:0] op_written_prev_reg;  // op_written_now of the previous cycle
 
   genvar gx;
 
   generate
     for (gx = 0; gx < NOPS; gx = gx + 1) begin : g_written
       if (gx % NOPND == NOPND - 1) begin : g_mask
-        assign op_written_next[gx] = 1'b0;
+        // v0 is never read across lanes
+        assign op_written_now[gx] = 1'b0;
       end else begin : g_source
-        wire [REG_W-1:0] base = op_base_next[gx*REG_W+:REG_W];
-        wire [EMUL_W-1:0] emul = op_emul_next[gx*EMUL_W+:EMUL_W];
-        wire [FRAC_W-1:0] frac = op_frac_next[gx*FRAC_W+:FRAC_W];
+        wire [REG_W-1:0] base = op_base_reg[gx*REG_W+:REG_W];
+        wire [EMUL_W-1:0] emul = op_emul_reg[gx*EMUL_W+:EMUL_W];
+        wire [FRAC_W-1:0] frac = op_frac_reg[gx*FRAC_W+:FRAC_W];
         wire [NSLOT-1:0] open_hit;
         reg [WPR-1:0] in_register;  // groups of a register inside the operand
 
@@ -624,23 +675,24 @@ module dvr_chain #(
             end
           end
 
-          assign open_hit[gp] = |(covered & ~closed_next[gp*NGRP+:NGRP]);
+          assign open_hit[gp] = |(covered & ~closed_reg[gp*NGRP+:NGRP]);
         end
 
-        assign op_written_next[gx] = ~|(open_hit & older[(gx/NOPND)*NSLOT+:NSLOT]);
+        assign op_written_now[gx] = valid_reg[gx/NOPND] &
+            ~|(open_hit & older[(gx/NOPND)*NSLOT+:NSLOT]);
       end
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      op_written_reg <= {NOPS{1'b0}};
+      op_written_prev_reg <= {NOPS{1'b0}};
     end else begin
-      op_written_reg <= op_written_next;
+      op_written_prev_reg <= op_written_now;
     end
   end
 
-  assign lk_written = op_written_reg[xl_op] & ~drain_hold[xl_tag];
+  assign lk_written = op_written_prev_reg[xl_op] & ~drain_hold[xl_tag];
 
   // OLDEST OPEN TAG
   // Taken from the slots of the next cycle, the one being issued included,
@@ -1069,11 +1121,7 @@ module dvr_chain #(
       .op_frac_reg(op_frac_reg),
       .op_war_ptr(op_war_ptr),
       .seg_on(seg_on),
-      .seg_after(seg_after),
-      .closed_next(closed_next),
-      .op_base_next(op_base_next),
-      .op_emul_next(op_emul_next),
-      .op_frac_next(op_frac_next)
+      .seg_after(seg_after)
   );
 
   // COMMIT

@@ -94,11 +94,7 @@ module dvr_slots #(
     op_frac_reg,
     op_war_ptr,
     seg_on,
-    seg_after,
-    closed_next,
-    op_base_next,
-    op_emul_next,
-    op_frac_next
+    seg_after
 );
   `include "dvr_defs.vh"
 
@@ -215,12 +211,6 @@ module dvr_slots #(
   output [NOPS*PTR_W-1:0] op_war_ptr;  // lowest group still held against younger writers
   output [NSLOT-1:0] seg_on;  // vs3 has more than one field
   output [NSLOT*GRP_W-1:0] seg_after;  // vs3 group two reads ahead
-
-  // NEXT CONTENTS, FOR THE CROSS-LANE LOOKUP
-  output [NSLOT*NGRP-1:0] closed_next;
-  output [NOPS*REG_W-1:0] op_base_next;
-  output [NOPS*EMUL_W-1:0] op_emul_next;
-  output [NOPS*FRAC_W-1:0] op_frac_next;
 
   // DESTINATIONS
   reg [NSLOT-1:0] vd_en_reg;

@@ -45,6 +45,7 @@ module dvr_formal_chain #(
     rd_grant,
     xl_tag,
     xl_opnd,
+    xl_index,
     raw_tag,
     raw_word,
     rel_valid,
@@ -112,6 +113,7 @@ module dvr_formal_chain #(
   input logic [NR-1:0] rd_grant;
   input logic [TAG_W-1:0] xl_tag;
   input logic [OPND_W-1:0] xl_opnd;
+  input logic [VL_W-1:0] xl_index;
   input logic [TAG_W-1:0] raw_tag;
   input logic [XL_REQS*WORD_W-1:0] raw_word;
   input logic rel_valid;
@@ -233,8 +235,10 @@ module dvr_formal_chain #(
       .rd_grant(rd_grant),
       .xl_tag(xl_tag),
       .xl_opnd(xl_opnd),
+      .xl_index(xl_index),
       .lk_inflight(),
       .lk_xlane(),
+      .lk_in_range(),
       .lk_released(),
       .lk_drop(),
       .lk_base(),

@@ -179,7 +179,10 @@ this cycle, by lane 0's ``wq_count``, which comes from the queue's count
 flops. One write per bank can enter in the same cycle, so the queue then
 still has a free entry when the offer is made. A write whose queue is full
 waits without holding the offer, and the port's writes to other banks pass
-it. ``dvr_wrbuf`` accepts, per bank, the lowest-rank offer among the write
+it. The rule gives up the last entry of a queue to the transfer buffer, so
+a buffer that keeps a queue at three writes holds back the ports' writes
+to that bank, older ones too, until the queue drains. No test has shown a
+stall of this kind. ``dvr_wrbuf`` accepts, per bank, the lowest-rank offer among the write
 ports and the transfer buffer's nominee for that bank, and it keeps its own
 room check. The accept frees the entry, closes the group, sets the touched
 bit and feeds the RAW readiness of the next cycle, and ``m_wr_accept``

@@ -577,6 +577,7 @@ static void build_request(const replay_plan *plan, dvr_issue_request *request,
   request->vd_reg = current.vd;
   request->vd_eew = plan->dest_code;
   request->vd_elem0 = current.op == OP_VMV_S_X;
+  request->ld = current.op == OP_LOAD_FF;
   if (current.vs1 >= 0) {
     add_source(request, DVR_OPND_VS1, current.vs1, plan->src_code);
   }

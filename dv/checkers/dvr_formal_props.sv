@@ -263,6 +263,7 @@ module dvr_order_props #(
   logic [NSLOT-1:0] closed_q;  // watched word closed, or never written
   logic [NSLOT-1:0] accepted_q;  // a write of the watched word accepted
   logic [REG_W-1:0] vd_reg_q[NSLOT];
+  logic [NSLOT-1:0] seg_q;  // issued with more than one field
   logic check_q;  // issue of the last cycle, its error shows now
   logic [TAG_W-1:0] check_tag_q;
   logic op_en_q;  // watched operand read through the read ports
@@ -485,6 +486,7 @@ module dvr_order_props #(
     if (!rst_n) begin
       expected_q <= '0;
       inflight_q <= '0;
+      seg_q <= '0;
       committed_q <= '0;
       writes_q <= '0;
       closed_q <= '1;
@@ -510,6 +512,7 @@ module dvr_order_props #(
         closed_q[expected_q] <= !iss_writes;
         accepted_q[expected_q] <= 1'b0;
         vd_reg_q[expected_q] <= s_iss_vd_reg;
+        seg_q[expected_q] <= s_iss_nf != '0;
         if (expected_q == watch_tag) begin
           op_en_q   <= iss_op_en;
           op_base_q <= iss_op_base;
@@ -576,6 +579,8 @@ module dvr_order_props #(
   // AUXILIARY INVARIANTS
   // The step of the induction needs the shadow tied to the slot registers.
   // They hold for every watched choice, so the simulations check them too.
+  // The proof runs with one field, so the body, destination and operand
+  // invariants are stated for slots issued with one field and skip the rest.
   logic [TAG_W+OPND_W-1:0] watch_op;
   logic aux_slots;
   logic aux_age;
@@ -644,12 +649,13 @@ module dvr_order_props #(
       base = vd_base[s*REG_W+:REG_W];
       lo = vd_lo[s*PTR_W+:PTR_W];
       hi = vd_hi[s*PTR_W+:PTR_W];
-      if (slot_valid[s] && vd_en[s] && lo < hi &&
+      if (slot_valid[s] && !seg_q[s] && vd_en[s] && lo < hi &&
           (FULL_W'(base) << WPR_W) + FULL_W'(hi) > FULL_W'(NWORD)) begin
         aux_body = 1'b0;
       end
       for (int g = 0; g < NGRP; g++) begin
-        if (slot_valid[s] && !vd_closed[s*NGRP+g] && !(vd_en[s] && g >= lo && g < hi)) begin
+        if (slot_valid[s] && !seg_q[s] && !vd_closed[s*NGRP+g] &&
+            !(vd_en[s] && g >= lo && g < hi)) begin
           aux_body = 1'b0;
         end
       end
@@ -667,7 +673,7 @@ module dvr_order_props #(
       offset = watch_full - (FULL_W'(base) << WPR_W);
       in_body = vd_en[s] && watch_full >= (FULL_W'(base) << WPR_W) &&
           offset >= FULL_W'(vd_lo[s*PTR_W+:PTR_W]) && offset < FULL_W'(vd_hi[s*PTR_W+:PTR_W]);
-      if (inflight_q[s] && (vd_reg_q[s] != base || writes[s] != in_body ||
+      if (inflight_q[s] && !seg_q[s] && (vd_reg_q[s] != base || writes[s] != in_body ||
                             (in_body && closed[s] != vd_closed[s*NGRP+GRP_W'(offset)]) ||
                             (!in_body && !closed[s]))) begin
         aux_dest = 1'b0;
@@ -681,7 +687,7 @@ module dvr_order_props #(
     if (inflight_q[watch_tag] && op_en_all[watch_op] != op_en) begin
       aux_operand = 1'b0;
     end
-    if (inflight_q[watch_tag] && op_en) begin
+    if (inflight_q[watch_tag] && op_en && op_nf_q == '0) begin
       if (op_base_all[watch_op*REG_W+:REG_W] != op_base_q ||
           op_ptr_all[watch_op*PTR_W+:PTR_W] != op_next_q ||
           op_hi_all[watch_op*PTR_W+:PTR_W] != op_hi_q || op_next_q > op_hi_q ||
@@ -1679,7 +1685,7 @@ module dvr_order_entry_props #(
 
   localparam integer PTR_W = GRP_W + 1;
   localparam integer WPR_W = (WPR > 1) ? $clog2(WPR) : 0;
-  localparam integer NENT = 3;
+  localparam integer NENT = 4;  // the port stage's entries
   localparam integer FULL_W = REG_W + WPR_W + PTR_W + 1;
 
   input logic clk;

@@ -292,9 +292,11 @@ enters a queue per cycle, the oldest instruction's first, and a write never
 passes an earlier write of the same (tag, group) in its stage. A write in a
 port stage is visible to no read and closes nothing.
 
-Each bank write queue holds four writes in every lane. A write whose queue
-is full waits in its stage and holds back none of the port's writes to
-other banks, which are accepted while it waits.
+Each bank write queue holds four writes in every lane. A port stage offers
+a write only while its bank queue held at most two writes in the previous
+cycle, so the last place of a queue can go only to a load return. A write
+whose queue has no room for it waits in its stage and holds back none of
+the port's writes to other banks, which are accepted while it waits.
 
 ``m_wr_accept[p]`` pulses in the cycle after a write of port p entered a bank
 queue, with its tag and group, and ``m_ld_accept`` in the cycle after one or
@@ -575,6 +577,8 @@ A write to a group of register r is accepted only when:
 
 At most one write per bank is accepted per cycle, oldest instruction first,
 then lower port number, with the load transfer buffer after the write ports.
+The order holds among the writes offered in that cycle, and a port stage
+offers no write to a queue that held three writes in the previous cycle.
 A write port's stage offers its oldest instruction's write that is clear of
 its hazards, so a younger write held by a hazard never holds back another.
 

@@ -503,6 +503,12 @@ gained 1.2 points at seed 1 and 1.6 at seed 2, and the change was not taken.
        figures.
      - not a test
 
+The rule that replaced it keeps entries for the loads the issuer marks with
+``s_iss_ld``. The flag is defined once in the specification, written at every
+issue and reset, which answers K2 and K3. In the case of K1 the load that has
+returned a group is the oldest open load and keeps three entries against the
+younger one, so it returns at full rate.
+
 Review of the load-store unit plan
 ----------------------------------
 
@@ -591,8 +597,63 @@ planned, with its stimulus in ``dv/tests/cases/lsu/``.
        directed case ``store_pending`` and the system test with the
        register file.
 
-The rule that replaced it keeps entries for the loads the issuer marks with
-``s_iss_ld``. The flag is defined once in the specification, written at every
-issue and reset, which answers K2 and K3. In the case of K1 the load that has
-returned a group is the oldest open load and keeps three entries against the
-younger one, so it returns at full rate.
+Review of the clock-closure revision
+------------------------------------
+
+The second timing revision registers the cross-lane written flag, picks
+each bank's transfer-buffer nominee and each port stage's offer a cycle
+ahead, marks killed queue entries from the registered kill, keeps
+transfer-buffer entries for loads only (``s_iss_ld``), grants reads of one
+word for different operands from one bank read, and adds segment operands.
+One reviewer who had no part in it worked cases through the specification
+and the design notes, without the RTL. Twenty-six cases held, among them the
+R1 argument under the load-only keep rule, the 2 x NR bound with sharers and
+the new cycle counts, rollback done at three cycles, and the segment
+numbering, reservations and fault trim. The four findings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - C1
+     - Small build: a one-group producer of v8 closes its group, accepted in
+       cycle c, and a gather reads v8 through the cross-lane port. The
+       written flag now comes from the slot flops, so the far window is taken
+       in c + 2 and granted in c + 3, one cycle past the chaining rule, and
+       the chaining checker does not watch cross-lane grants.
+     - high
+     - Kept, because the flag from flops removes the -378.5 ps path. The
+       specification states the added cycle for far windows, and the miss of
+       the chaining rule for them is a listed known issue. A compare of one
+       remaining open word against the acceptance flops, which would win the
+       cycle back, is not built.
+     - ``tb/xlane_hazards/<build>/1`` asserts the added cycle
+   * - C2
+     - A bank queue holds three writes. Port 0 offers a clear write of tag 1
+       to it and the transfer buffer a clear return of tag 3. The port stage
+       offers only while the queue held at most two writes, so tag 3 takes
+       the last place although the specification put tag 1 first.
+     - medium
+     - The specification states the room rule of the port stages, and the
+       age order among the writes offered in a cycle. No data changes.
+     - ``tb/wrport_queue_room/<build>/1``
+   * - C3
+     - Each branch measured timing and the chained stream alone, and two
+       paths of the transfer-buffer branch were fixed only on other
+       branches.
+     - medium
+     - Every figure in the README comes from runs of the merged tree.
+     - ``make synth SYNTH_KEEP=``, ``tb/chain_stream/large/1`` on the merge
+   * - C4
+     - ``s_xl_ready`` depends on the request through the operand lookup and
+       the range and near compares, where the earlier fix asked for a ready
+       from flops.
+     - medium
+     - Kept with a row in the design notes' table of paths that do not start
+       at a flop, and its slack taken from the flat synthesis of the merge.
+     - ``make synth SYNTH_KEEP=``, port paths of the cross-lane ready

@@ -324,45 +324,105 @@ Paths that do not start at a flop
 
 Every signal between the scoreboard, the port stages, the lanes' write
 buffers, arbiters and undo logs and the cross-lane port leaves a flop,
-except the ones below. Each row gives the flops that launch the path, the
-flops that capture it, and the share of the 2,604 ps period that the logic
-between them may use on the named stretch. The flat synthesis (``make synth
-SYNTH_KEEP=``) must meet every row.
+except the ones below. Each of them answers, accepts or counts a request in
+the cycle it arrives, and a flop would add a cycle that the specification
+does not allow. Each row gives the flops or inputs that launch the path, what
+captures it, and the share of the 2,604 ps period that the path may use.
+Inputs arrive 651 ps after the edge and outputs are due 911 ps before the
+next one. The slack is that of the flat synthesis of the large build
+(``make synth SYNTH_KEEP=``) on the tree of these notes, and a row is met
+when no endpoint of its launch and capture has negative slack.
 
-=============  ===========================  ===========================  ====================
-signal         launched at                  captured at                  share of the period
-=============  ===========================  ===========================  ====================
-``wr_req``     ``offer_valid_reg``, the     the bank pick of every       10% from the flops to
-(port stage    rollback window flops of     lane, then the flops that    the stage output
-to lanes)      ``dvr_spec`` and             ``wr_accept`` reaches
-               ``drain_hold_reg``
-``wr_accept``  the offer flops of every     the RAW readiness flops      55% to the scoreboard,
-(lane 0 to     port stage, lane 0's queue   (``op_ready_reg``), the      45% after it
-scoreboard)    count and transfer buffer    stages' entry, offer and
-               flops                        acceptance flops,
-                                            ``closed_reg``,
-                                            ``touched_reg``
-=============  ===========================  ===========================  ====================
+.. list-table::
+   :header-rows: 1
+   :widths: 18 28 28 10 16
 
-``wr_req`` withdraws the offer flop in a rollback window or while the
-restore drain holds the offered tag. Both holds change with a kill or the
-drain's end, which the stage does not see a cycle ahead, so the gate stays.
-``wr_accept`` is the bank pick itself, so it cannot come from a flop
-without moving the acceptance and the dependent read a cycle later, against
-the chaining rule. The accept enters the readiness check only at its last
-AND-OR and the offer flops at a 2:1 select.
+   * - signal
+     - launch
+     - capture
+     - share
+     - flat synthesis
+   * - read lookup and ``rd_grant`` (scoreboard to every lane and back)
+     - ``s_rd_tag``, ``s_rd_opnd`` and ``s_rd_group`` through the operand
+       select of ``dvr_chain``, then lane 0's arbitration with the shared
+       grant
+     - ``s_rd_ready``
+     - 38%
+     - -45.3 ps, 7 endpoints, not met
+   * - ``rd_grant`` into the scoreboard
+     - as above
+     - operand pointers, next-group maps and segment state of
+       ``dvr_slots``
+     - 72%
+     - +43.7 ps, met
+   * - ``wr_req`` (port stage to the lanes)
+     - ``offer_valid_reg``, the rollback window flops of ``dvr_spec`` and
+       ``drain_hold_reg``
+     - the bank pick of every lane, then what ``wr_accept`` reaches
+     - 100%
+     - met, no failing endpoint starts there
+   * - ``wr_accept``, ``tb_leave`` (lane 0 to the port stages and the
+       scoreboard)
+     - the offer flops of every port stage, lane 0's queue counts and
+       transfer-buffer nominees
+     - the stages' entry flops, ``closed_reg``, ``touched_reg``, the load
+       acceptance flop and the RAW readiness flops (``op_ready_reg``)
+     - 100%
+     - not confirmed: 10 readiness flops fail, with the issue inputs as
+       their worst start (-75.4 ps)
+   * - ``ld_push`` and its fields (load port into the transfer buffer)
+     - the ``s_ld_*`` inputs
+     - buffer entries, the free count and the buffer flags
+     - 75%
+     - +261.4 ps, met
+   * - ``save_req``, ``bank_wr_*``, ``byp_data``, ``byp_be`` and
+       ``tag_busy`` (inside a lane)
+     - queue and buffer entries, the lane's kill and commit flops, the save
+       grant flop, the read arbiter's granted row
+     - the undo log's read stage, bank storage, the overlay flop of the read
+       stage and the slot flags
+     - 100%
+     - +419.8 ps into the banks, met
+   * - cross-lane lookup to ready
+     - ``s_xl_tag``, ``s_xl_opnd``, ``s_xl_index`` and ``s_kill_*`` through
+       the ``lk_*`` lookup of ``dvr_chain``
+     - ``s_xl_ready``
+     - 38%
+     - +204.1 ps, met
+   * - cross-lane lookup to the request stage
+     - as above
+     - the stream and stage flops of ``dvr_xlane``
+     - 72%
+     - +140.7 ps, met
+   * - cross-lane RAW query
+     - ``up_word_reg``, ``down_word_reg`` and ``ctx_tag_reg`` of
+       ``dvr_xlane`` and ``closed_reg``, through ``raw_ok``
+     - ``s_xl_ready``
+     - 63%
+     - +460.5 ps, met
+   * - read-port waits into the cross-lane port
+     - ``s_rd_*`` through ``rd_req`` of ``dvr_chain`` and lane 0's
+       ``rd_grant``
+     - ``wait_reg`` and ``urgent_in_reg`` of ``dvr_xlane``
+     - 72%
+     - +400.4 ps, met
 
-We timed the rows on the netlist of the flat synthesis of the large build
-(``make synth SYNTH_KEEP=``) with path queries between the named flops:
+A read port's ready is its grant, so the request crosses the scoreboard and
+lane 0's arbiter to ``s_rd_ready``. The operand select and the fan-out of
+``rd_req`` to the lanes take about half of that path, and the arbitration
+with the shared grant the rest. ``wr_req`` withdraws the offer flop in a
+rollback window or while the restore drain holds the offered tag, and both
+holds change with a kill or the drain's end, which the stage does not see a
+cycle ahead. ``wr_accept`` is the bank pick itself, so it cannot come from a
+flop without moving the acceptance and every chained read a cycle later. The
+accept enters the readiness check only at its last AND-OR and the offer
+flops at a 2:1 select.
 
-- The worst path from a port stage's flops to the RAW readiness flops
-  arrives at 1,917 ps, with 626.5 ps of slack. The accept reaches the
-  stages' acceptance flops at 1,182 ps, 45% of the period, and the
-  readiness check after it takes 735 ps (28%). The ``wr_accept`` row holds.
-- The worst path from the rollback window flops of ``dvr_spec`` to the
-  readiness flops misses by 3.3 ps. The flat netlist does not show whether
-  it passes ``wr_req`` or the transfer buffer's ``tb_clear``, which takes
-  the same hold, so the ``wr_req`` row is not confirmed yet.
+The other failing endpoints of that run start at flops or at the issue
+inputs and stay inside one unit: the issue request into the reservation
+count of ``dvr_spec`` (-155.7 ps) and into the readiness flops (-75.4 ps),
+and the undo log's entries and the registered commit into its room count
+(-67.6 ps). They are listed in the README.
 
 Speculation
 -----------
@@ -644,72 +704,6 @@ perf_drain      out   1                       a restore is written
 so a tag is never issued again while a save of its old instance can still
 land.
 
-Paths that do not start at a flop
----------------------------------
-
-Every signal between the scoreboard, the port stages, the lanes' write
-buffers, arbiters and undo logs and the cross-lane port leaves a flop, with
-the exceptions below. Each row names the flops that launch and capture the
-whole path and the share of the 2,604 ps period that the path may use. The
-flat synthesis of the large build (``make synth SYNTH_KEEP=``) confirms a row
-when the worst path of that launch and capture has no negative slack. Rows
-of the write queues and the transfer buffer:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 26 26 10 20
-
-   * - signals
-     - launch
-     - capture
-     - share
-     - flat synthesis
-   * - ``wr_accept``, ``tb_leave`` (write buffer to the port stages and the
-       scoreboard)
-     - port stage entries through the stage's offer, the buffer nominees and
-       queue counts
-     - port stage entries, closed bitmaps, written flags, RAW readiness, the
-       load acceptance flop and the buffer flags
-     - 100%
-     - -387.7 ps into the written flags, not met
-   * - ``wr_req`` and the offered write (port stage into the write buffer)
-     - port stage entries through the stage's offer
-     - queue entries, pointers and counts
-     - 100%
-     - -128.9 ps, not met
-   * - ``ld_push``, ``ld_bank``, ``ld_row``, ``ld_be``, ``ld_save``, and
-       ``tb_alloc`` back to the flags (load port into the buffer)
-     - the ``s_ld_*`` inputs, 25% into the cycle
-     - buffer entries, the free count and the buffer flags
-     - 75%
-     - +353.5 ps
-   * - ``save_req`` and its fields (write buffer to the undo log's pick)
-     - queue entries, the lane's kill and commit registers, the save grant
-       flop
-     - the undo log's read stage and the granted-save flop
-     - 100%
-     - met, no failing endpoint
-   * - ``bank_wr_*`` (write buffer to the banks)
-     - queue entries, the lane's kill registers, the save grant flop, the
-       restore drain's pick
-     - bank storage
-     - 100%
-     - +518.6 ps
-   * - ``byp_data``, ``byp_be`` and ``tag_busy``
-     - the read arbiter's granted row, queue and buffer entries
-     - the overlay flop of the read stage, the slot flags
-     - 100%
-     - met, no failing endpoint
-
-The figures come from one flat run of the large build on two threads. No
-failing path of that run starts in a write buffer or in a lane's kill and
-commit registers. The acceptance (``wr_accept``, ``tb_leave``) cannot leave a
-flop without moving the closing of a group, and with it every chained read,
-a cycle later. The pick in the write buffer depends only on flops except for
-the offers, and the failing paths of the first two rows spend most of the
-period in the port stage's offer, so they close once the stage offers from
-its flops.
-
 Performance
 -----------
 
@@ -820,89 +814,6 @@ oldest open load, 594 for the second and 198 for a younger one, against 876,
 617 and 533 in the second build. The target is still missed, and the
 remaining loss is the stream's order of returns through a single load
 port.
-
-Paths that do not start at a flop
----------------------------------
-
-A read port's ready is its grant, and the specification has the grant
-depend on the request of the same cycle, so the read request crosses the
-scoreboard and lane 0's arbiter to ``s_rd_ready`` without a flop. The
-table gives each such signal between units. The figures come from one flat
-synthesis of the large build (``make synth SYNTH_KEEP=``) at the slow
-corner, with requests arriving at 651 ps and outputs required at 1,643 ps
-(the 911 ps output budget and 50 ps of uncertainty before the 2,604 ps
-edge). The share is the time from launch to arrival over the period.
-
-=====================  ==================  =====================  =====================  ========  =======  ======
-signal                 from, to            launch                 capture                slack     arrival  share
-=====================  ==================  =====================  =====================  ========  =======  ======
-lookup outputs         dvr_chain to        read request at the    lane 0's grant, and               1,281    24.2%
-                       every dvr_lane      port, 651 ps, through  every lane's stage 1
-                                           the operand select     and wait flops
-``rd_grant``           lane 0's dvr_rdarb  the same requests,     ``s_rd_ready``,        -170.9    1,814    44.6%
-                       to dvr_top,         through the            required at 1,643 ps
-                       dvr_chain and       arbitration
-                       dvr_xlane
-``rd_grant``           as above            as above               operand pointer and    -27.3
-                                                                  next-group flops of
-                                                                  ``dvr_slots``
-``save_req``           dvr_undo to         write queue pointers   ``s_rd_ready``,        +86.8     1,556    59.7%
-                       dvr_rdarb, in the   of the lane, at the    through the grant's
-                       lane                clock edge             last AND
-=====================  ==================  =====================  =====================  ========  =======  ======
-
-Times are in picoseconds. The lookup outputs are ``rd_req``, ``rd_drop``,
-``rd_bank``, ``rd_row``, ``rd_age`` and ``rd_share``. The reports give only
-the slack of the path into the ``dvr_slots`` flops, since it is not among
-the 500 worst endpoints.
-
-The read request to ``s_rd_ready`` takes 1,162 ps against a budget of
-992 ps and misses by 170.9 ps. Before the shared reads it missed by
-16.6 ps on the baseline run of the same target. Of the 1,162 ps, the
-operand select and the fan-out of ``rd_req`` to the eight lanes take
-630 ps, and the arbitration with the shared grant takes the rest. The
-read performance events no longer end these paths, since they come from
-flops a cycle later, and the queue pointers reach no output with negative
-slack.
-
-Paths that do not start at a flop
----------------------------------
-
-Every signal between units leaves a flop, except those below. Each answers
-or counts a request in the cycle it arrives, and a flop would add a cycle
-that the specification does not allow. The budget is what is left of the
-2,604 ps period after the port budgets, 50 ps of clock uncertainty and the
-flop's setup time. The slack is that of the worst path of the row in the
-flat build (``make synth SYNTH_KEEP=``), from the section of ``ports.rpt``
-in the last column. The first row's section covers every path to
-``s_xl_ready``, and its worst path in that run started at the stream flops.
-
-===============  ============================  ====================  ==============  =========  =================
-path             launch                        capture               budget          slack      section
-===============  ============================  ====================  ==============  =========  =================
-lookup to ready  ``s_xl_tag``, ``s_xl_opnd``,  ``s_xl_ready``        990 ps (38%)    +62.7 ps   cross_lane_ready
-                 ``s_xl_index`` and
-                 ``s_kill_*`` through the
-                 ``lk_*`` lookup of
-                 dvr_chain
-lookup to stage  ``s_xl_tag``, ``s_xl_opnd``   stream and stage      1,870 ps (72%)  -55.4 ps   cross_lane_decode
-                 and ``s_xl_index`` through    flops of dvr_xlane
-                 the ``lk_*`` lookup
-RAW query        ``up_word_reg``,              ``s_xl_ready``        1,640 ps (63%)  +463.5 ps  cross_lane_query
-                 ``down_word_reg`` and
-                 ``ctx_tag_reg`` of
-                 dvr_xlane and
-                 ``closed_reg``, through
-                 ``raw_ok`` of dvr_chain
-read-port waits  ``s_rd_*`` through            ``wait_reg`` and      1,870 ps (72%)  +486.1 ps  cross_lane_waits
-                 ``rd_req`` of dvr_chain and   ``urgent_in_reg`` of
-                 ``rd_grant`` of lane 0        dvr_xlane
-===============  ============================  ====================  ==============  =========  =================
-
-The lookup into the stage misses its budget by 55.4 ps, at the bank and row
-of the far window's G + 1 (``st_b_map_reg``), which follow the looked-up
-EEW through the byte offset, the word and the bank map. The other rows are
-met in that run.
 
 Unit ports
 ----------

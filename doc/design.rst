@@ -651,17 +651,6 @@ picks one of the two. A span past eight, EMUL 8 or a bad code takes the
 largest entry. The field count thus adds one two-way select to the ready
 path, and for nf = 1 the ready is the EMUL flag as before.
 
-We compared flat synthesis of the large build (``make synth SYNTH_KEEP=``)
-of this design with the same run of the design without segments. The worst
-slack went from -378.5 ps to -380.6 ps on the same path (transfer buffer
-tag into the cross-lane written flag), the total negative slack from
--851.1 ns to -665.5 ns and the failing endpoints from 13,746 to 10,146,
-with 1,520,768 cells against 1,507,405. Three kinds of path lost slack: the
-read ready (-16.6 ps to -51.7 ps), the kill flops into the write queues
-(-189.6 ps to -219.6 ps) and the undo log's kill rule into its read stage
-(+254.7 ps to -10.2 ps), the last two through the field mask on the fault
-compares.
-
 Lane signals
 ~~~~~~~~~~~~
 

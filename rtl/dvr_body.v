@@ -97,26 +97,24 @@ module dvr_body #(
   // ALIGNMENT
   // Every field takes max(1, EMUL) registers, and the mask layout and
   // element 0 take one.
-  reg [1:0] step_log;
   reg [SPAN_W-1:0] emul_regs;
   reg [SPAN_W-1:0] base_wide;
   reg [SPAN_W-1:0] span_regs;
   reg [SPAN_W-1:0] base_end;
 
   always @* begin
-    step_log = 2'd0;
+    emul_regs = 'd1;
     if (ordinary) begin
       case (emul_log)
-        5'sd1:   step_log = 2'd1;
-        5'sd2:   step_log = 2'd2;
-        5'sd3:   step_log = 2'd3;
-        default: step_log = 2'd0;
+        5'sd1:   emul_regs = 'd2;
+        5'sd2:   emul_regs = 'd4;
+        5'sd3:   emul_regs = 'd8;
+        default: emul_regs = 'd1;
       endcase
     end
-    emul_regs = {{(SPAN_W - 1) {1'b0}}, 1'b1} << step_log;
     base_wide = {SPAN_W{1'b0}};
     base_wide[REG_W-1:0] = base_reg;
-    span_regs = ({{(SPAN_W - NF_W) {1'b0}}, fields} + 1'b1) << step_log;
+    span_regs = emul_regs * ({{(SPAN_W - NF_W) {1'b0}}, fields} + 1'b1);
     base_end = base_wide + span_regs;
   end
 
@@ -161,10 +159,17 @@ module dvr_body #(
 
   // FIELDS
   // One field keeps the whole index, so nf = 1 is the ordinary operand.
+  reg [1:0] step_log;
   reg [GRP_W:0] step;
   reg [SPAN_SUM_W-1:0] span_full;
 
   always @* begin
+    case (emul_regs[3:0])
+      4'd2: step_log = 2'd1;
+      4'd4: step_log = 2'd2;
+      4'd8: step_log = 2'd3;
+      default: step_log = 2'd0;
+    endcase
     step = REG_GROUPS << step_log;
     span_full = {{NF_W{1'b0}}, hi_next};
     if (lo_next < hi_next) begin

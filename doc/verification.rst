@@ -529,11 +529,21 @@ Other checks
   30 rows. One left when its line was removed from the transfer buffer, and
   a later draw added five on the new units and the changed buffer. One more
   left with the cross-lane tie-off it mutated, and a third draw added four,
-  one each on the top and the cross-lane port. Of the 37 rows, two are
-  waived as equivalent, with the reason in the table. The mutants run in the
-  team's simulator.
-- ``make model`` runs the Murphi models of the speculation and rollback rules
-  and of the transfer buffer (``dv/murphi/``). Each model says at its top
+  one each on the top and the cross-lane port. The clock-closure and
+  shared-read changes removed the lines of ten rows (six in the read
+  arbiter, two in the transfer buffer's nominee pick, one read event and one
+  port stage pick), which left the table. Of the 31 rows, two are waived as
+  equivalent, with the reason in the table, and the other 29 are killed. A
+  draw of sixteen rows on the lines new since the release was run once on
+  the merged tree: thirteen were killed, the reset value of a read event
+  flop survived, and two are equivalent (a maximum in a constant function of
+  ``dvr_spec`` and the written flag of the mask operand, which no cross-lane
+  request can read). With the two waivers already taken, that draw is not in
+  the table, and the lines new since the release have no mutant rows yet.
+  The mutants run in the team's simulator.
+- ``make model`` runs the Murphi models of the speculation and rollback rules,
+  of the transfer buffer and of the load-store unit's ordering
+  (``dv/murphi/``). Each model says at its top
   what it leaves out. The pipeline model runs in two parts, three tags with
   one undo entry per sub-log and two tags with two, and a third run shows
   that its read checks reach a row that a drain has restored.

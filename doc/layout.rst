@@ -19,11 +19,11 @@ lay out units, and we take them at that size too.
 =============================  ===============================  ===========
 design                         parameters                       cells
 =============================  ===============================  ===========
-``dvr_top``, large build       as shipped                       1,507,405
-``dvr_top``, units kept        smallest set                     96,494
-``dvr_chain``                  smallest set                     60,805
-``dvr_lane``                   smallest set                     31,854
-``dvr_xlane``                  smallest set                     2,181
+``dvr_top``, large build       as shipped                       1,531,630
+``dvr_top``, units kept        smallest set                     97,579
+``dvr_chain``                  smallest set                     63,299
+``dvr_lane``                   smallest set                     32,745
+``dvr_xlane``                  smallest set                     1,979
 =============================  ===============================  ===========
 
 The smallest set is VLEN 128, one lane, two banks, ELEN 64, three read ports,
@@ -36,7 +36,7 @@ from the units' share check of ``make pnr`` (units kept), and the units from
 A lane keeps 4,096 bits of register storage in flops even at VLEN 128, and
 the scoreboard's eight slots, their hazard checks and the write port stage
 do not shrink with the parameters. With the three units kept, the top's own
-logic is 369 of 96,494 cells, so the units cover the design. ``make pnr``
+logic is 356 of 97,579 cells, so the units cover the design. ``make pnr``
 checks this first and fails if more than 5% of the top's cells lie outside
 the units. The lane is laid out once, because every lane is the same.
 
@@ -96,29 +96,31 @@ extraction of the routed layout.
 ==================================  ===========  ===========  ===========
 figure                              dvr_chain    dvr_lane     dvr_xlane
 ==================================  ===========  ===========  ===========
-cells after synthesis               60,805       31,854       2,181
-cells after layout                  73,922       44,606       3,416
-signal nets, all routed             79,414       44,975       3,602
+cells after synthesis               63,299       32,745       1,979
+cells after layout                  78,991       48,643       3,218
+signal nets, all routed             84,682       49,031       3,407
 design rule violations              0            0            0
-WC setup slack                      70.7         22.6         326.2
-WC hold slack                       50.0         54.0         34.9
-BC setup slack                      547.2        521.7        664.4
-BC hold slack                       7.3          -0.9         2.0
-synthesis time                      30 s         36 s         1 s
-layout time                         453 s        271 s        75 s
+WC setup slack                      69.4         39.2         390.2
+WC hold slack                       50.0         74.3         41.4
+BC setup slack                      551.5        528.4        705.2
+BC hold slack                       8.9          9.4          9.6
+synthesis time                      131 s        12 s         1 s
+layout time                         1,067 s      174 s        61 s
 ==================================  ===========  ===========  ===========
 
-Times are wall-clock times on three cores of a loaded machine. The whole
-``make pnr``, with the check of the units' share (369 of 96,494 cells outside
-the units), took about 20 minutes.
+Times are wall-clock times on two cores of a loaded machine. The whole
+``make pnr``, with the check of the units' share (356 of 97,579 cells outside
+the units), took about 27 minutes.
 
-The lane misses its fast-corner hold by 0.9 ps, so ``make pnr`` fails. As a
-second attempt we set ``HOLD_SLACK_MARGIN`` to 20 ps. The lane then closed
-with 4.6 ps of fast-corner hold slack and the same other figures, but the
-cross-lane port's fast-corner hold fell to -19.7 ps, so the config keeps no
-margin and the miss is listed in the README.
+Every unit signs off at both corners. Hold is repaired to 10 ps past zero
+(``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``). With no margin the lane
+missed its fast-corner hold by 0.9 ps, and with a margin of 20 ps the
+repair of the cross-lane port stopped at its buffer limit with -19.7 ps. We
+tried 10 ps on the lane and the cross-lane port of the release first
+(+9.0 ps and +8.9 ps at the fast corner) and then ran ``make pnr`` on the
+current RTL with it.
 
-The scoreboard has grown to 60,805 cells with the write port stages, half
+The scoreboard has grown to 63,299 cells with the write port stages, half
 again past the limit. It is still laid out whole, for the reason given above.
 
 Equivalence
@@ -131,17 +133,17 @@ that is read from the RTL without optimization, guided by the inner stages of
 the unit's synthesis. Registers are not paired one to one, because layout
 may copy or resize them.
 
-Where the reference holds an x, a netlist value is accepted whatever it is.
-This applies to the scoreboard alone, whose issue check reads ``room_ok`` by
-a three-bit index over seven entries (``dvr_spec``). The index never reaches
-the eighth entry, but the reference cannot tell.
+The reference of every unit now holds no x, so no netlist value is taken as
+don't care. The issue check of the scoreboard decodes its ready flags over
+all sixteen values of its index (``dvr_spec``), where it read seven flags by
+a three-bit index before.
 
 =========  ========  ===========
 unit       result    time
 =========  ========  ===========
-dvr_chain  equal     109 s
+dvr_chain  equal     67 s
 dvr_lane   equal     15 s
-dvr_xlane  equal     2 s
+dvr_xlane  equal     1 s
 =========  ========  ===========
 
 Gate-level runs
@@ -164,9 +166,9 @@ timing checks.
 ===============================  ===================  ===========
 run                              result               time
 ===============================  ===================  ===========
-synthesis of the small build     170,421 cells        134 s
-``random`` at seed 1             passes               27 s
-reset from X                     passes               2 s
+synthesis of the small build     175,510 cells        93 s
+``random`` at seed 1             passes               16 s
+reset from X                     passes               1 s
 ===============================  ===================  ===========
 
 The times are on two threads. The rollback outputs ``m_rb_tag``,

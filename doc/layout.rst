@@ -156,7 +156,8 @@ timing checks.
 - The top-level test ``random`` at seed 1, as ``tb/random/small/1`` runs it,
   but without the bound checkers, which reach into units that a flat netlist
   no longer has. The testbench itself uses the ports alone. The run printed
-  the same CHECK and PERF lines as the RTL run of ``make test``.
+  the same CHECK lines as the RTL run of ``make test``. Its PERF lines come
+  from the bound checkers and are not printed.
 - ``dv/gate/dvr_gate_reset_tb.sv`` holds every input at rest and ``rst_n`` low
   for four cycles. It asserts that every ready and valid output is low from
   the second edge of reset on, and that every output other than the read and

@@ -40,6 +40,7 @@ Derived values used below:
 - VL_W = log2(VLEN) + 1 is the width of ``vl``, ``vstart`` and element
   indices. REG_W = log2(NREGS) is the width of a register number (5).
 - NSUB = min(BANKS, UNDO_DEPTH) sub-logs of UNDO_DEPTH / NSUB entries each.
+  Bank b uses sub-log b mod NSUB.
 
 A build outside these ranges fails at elaboration with a module-not-found
 error that names the broken rule.
@@ -116,8 +117,9 @@ code  name          cause
 10    ERR_OPERAND   a request for an operand or destination that was not
                     declared, a port that does not match its cross-lane
                     flag, an issue with nf above 1 that declares both the
-                    destination and vs3, vs3 cross-lane, or a load return
-                    of an instruction issued without the load flag
+                    destination and vs3 or declares vs3 cross-lane, or a
+                    load return of an instruction issued without the load
+                    flag
 11    ERR_RANGE     a group or element outside the body range, or a read
                     of an operand already read to its end
 12    ERR_ORDER     a read that is not the operand's next group, or a
@@ -177,7 +179,8 @@ rollback is running, no kill is offered in the cycle
 a speculative request with a destination, every undo sub-log has at least
 RES_BOUND(EMUL) free entries. RES_BOUND(EMUL) is the largest number of groups
 that a whole destination register group of that EMUL maps to one sub-log, over
-every base register, capped at the sub-log depth. The ready depends on the
+every base register that is a multiple of the EMUL, capped at the sub-log
+depth. The ready depends on the
 request only through the speculative flag, the destination, its EMUL and
 ``s_iss_nf``, and an illegal vtype or EEW code takes the largest bound.
 The bound of a segment destination is given under segment operands. The
@@ -185,7 +188,8 @@ free entries
 are counted from registered state, so an entry freed by a commit can take
 until the third cycle after the commit handshake to show in the ready. An issue without error reserves, per sub-log, the exact
 count of the destination's body groups there. An issue handshake always consumes the expected tag,
-including an issue that is refused with an error.
+including an issue that is refused with an error. An issue request must be
+held, unchanged, until it is taken, unless a kill is taken in its cycle.
 
 Commit, kill and rollback
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,7 +319,8 @@ transfer buffer are kept only for open loads. An open load is an
 instruction in flight, issued with ``s_iss_ld`` high, with a destination
 group not yet closed. The oldest open load keeps three entries and every
 other open load one, and bit t is high when tag t is in flight and the free
-entries outnumber those kept for the open loads older than t. An instruction
+entries outnumber those kept for the open loads older than t. The kept counts
+do not depend on the entries that those loads already hold. An instruction
 issued without ``s_iss_ld`` keeps nothing and its load returns are refused
 with ERR_OPERAND. A return's entry shows free in ``m_ld_tag_ready`` three
 cycles after its handshake at the earliest, so the oldest open load can
@@ -364,7 +369,8 @@ m_perf_rd_grant          out   NR          read granted
 m_perf_rd_conflict       out   NR          eligible read not granted
 m_perf_rd_hazard         out   NR          read held by a hazard
 m_perf_iss_undo_stall    out   1           issue held by a full undo log
-m_perf_rollback          out   1           a rollback is running
+m_perf_rollback          out   1           rollback done, or the cycle
+                                           before it
 m_perf_drain             out   1           restores are draining
 =======================  ====  ==========  ==================================
 
@@ -411,14 +417,16 @@ At an issue handshake the block checks the descriptor. An instruction that
 fails a check takes the expected tag, does nothing, is complete at once and
 is reported on error source 0 one cycle later. When several checks fail, the
 lowest code is reported. The tag of a refused instruction stays in flight
-until it is committed or killed, as for any other.
+until it is committed or killed, as for any other. Every read, write, load and
+cross-lane request of an instruction refused at issue is refused with
+ERR_OPERAND.
 
 - Tags are issued in order modulo 8, starting from 0 after reset. The tag
   is also the scoreboard slot.
 - An issue waits while the slot of the expected tag still holds an older
   instance of the tag.
 - A non-speculative issue is legal only when every older instruction has
-  committed.
+  committed. A commit in the cycle of the issue does not count.
 - EMUL is LMUL x EEW / SEW for an ordinary operand, and 1 for an EEW 1 or
   element-0 operand. An element-0 operand has no alignment check.
 - The mask operand, declared when ``s_iss_vm`` is 0, is v0 at EEW 1.
@@ -538,8 +546,10 @@ Each operand is read in increasing group order, each group of its body range
 once, through any read port. A segment vs3 follows its own order, given
 above. A read of group J by instruction T returns, byte
 for byte, the value that program order gives: every byte written by an older
-instruction and none written by a younger one. The block waits until that
-value is there:
+instruction and none written by a younger one. What an instruction reads of a
+group that it has written itself is undefined, so an execution unit reads a
+source group before it writes an overlapping destination group. The block
+waits until the value is there:
 
 - RAW: the read is eligible once every older instruction that writes the
   same register group byte has closed the group. It is eligible in the cycle
@@ -644,8 +654,9 @@ Rollback done (``m_rb_valid``) reports T, the fault flag and vstart (i for a
 fault, 0 for a kill). The issuer continues with tag T, and ``s_iss_ready``
 can be high from the cycle after the pulse, while restores may still be
 draining. From that cycle every read sees the restored state, since a read of
-a row with a restore pending waits. ``s_kill_ready`` is low from the kill
-until the restore drain ends.
+a row with a restore pending waits. ``s_kill_ready`` is high out of reset,
+except from the cycle after an accepted kill or fault until its rollback is
+done and its restores have drained.
 
 - An instruction issued while restores drain has every read, cross-lane read,
   write and load return held until the drain ends, and a held read counts as
@@ -715,7 +726,8 @@ through the lookup of its tag and operand, which selects flops of the block,
 and the range and near compares of its index. The stage decodes the request
 it took, and the request takes its banks in the next cycle ahead of every
 other requester of those banks. The response comes six cycles after the
-handshake, whatever the window.
+handshake, whatever the window. A refused cross-lane request returns zero
+data.
 
 The port holds the upper group of its last window (its only group when it
 needed one). A window of the same tag and operand is near when its group G
@@ -754,9 +766,11 @@ A refused request is dropped and reported: a read or cross-lane request by
 its response, a write by its port stage on its error source in the cycle
 after the stage checks it (two cycles after the handshake at the earliest),
 and every other request on its error source one cycle after the handshake.
-A refused load, issue, commit or kill request is taken at once (its ready is
-high). A refused write is taken when its port stage has room, like any
-other, and a refused read as the read port section gives.
+A refused load or commit request is taken at once (its ready is high), and
+so is a refused kill unless a rollback or restore drain is running. A refused
+issue is taken when ``s_iss_ready`` is high, as any other issue, a refused
+write when its port stage has room, like any other, and a refused read as
+the read port section gives.
 
 =============================================  ===========  ==============
 case                                           code         port
@@ -817,8 +831,11 @@ Requests that meet
 - An issue and a kill in one cycle: the issue waits, since ``s_iss_ready`` is
   low in a cycle with ``s_kill_valid`` high.
 - A retire and an issue of the same tag: the issue waits one cycle.
-- A kill and any request of a killed tag in one cycle: the request is
-  dropped without an error report.
+- A kill and a write or load return of a killed tag in one cycle: the
+  request is dropped without an error report.
+- A kill and a read of a killed tag in one cycle: the read port may still
+  grant the read, which then returns data without an error, and the
+  requester drops it. A cross-lane request of a killed tag is not taken.
 
 Reset
 -----
@@ -834,15 +851,20 @@ checks one.
 Performance events
 ------------------
 
-Every performance output is a one-cycle pulse. The three read events come
-from flops and show in the cycle after the cycle they count, so they stay
-out of the grant path.
+Each performance output is high in every cycle that it counts. The three
+read events come from flops and show in the cycle after the cycle they count,
+so they stay out of the grant path. The others show in the cycle they count.
 
 - ``m_perf_rd_grant[p]``: port p was granted a valid read. A read granted
-  with another port's read of its word counts as a grant.
+  with another port's read of its word counts as a grant. A refused read is
+  not counted.
 - ``m_perf_rd_conflict[p]``: port p held an eligible read that was not
   granted because another request won its bank.
 - ``m_perf_rd_hazard[p]``: port p held a read that RAW or a pending restore
   made ineligible.
+- ``m_perf_iss_undo_stall``: an issue request was held only for want of undo
+  room.
+- ``m_perf_rollback``: high in the cycle of rollback done and in the cycle
+  before it, so every accepted kill or fault counts two cycles.
 - The bank conflict rate of a run is the sum of conflict pulses over the sum
   of grant and conflict pulses.

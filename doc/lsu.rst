@@ -436,8 +436,7 @@ port                 dir  width      meaning
 ===================  ===  =========  ======================================
 m_load_valid         out  1          load descriptor offered
 m_load_ready         in   1          taken by the load pipe
-m_load_desc          out  DESC_W     descriptor, fields as in
-                                     ``rtl/dvr_lsu_defs.vh``
+m_load_desc          out  DESC_W     descriptor, fields below
 m_store_valid        out  1          store descriptor offered
 m_store_ready        in   1          taken by the store pipe
 m_store_desc         out  DESC_W     descriptor
@@ -457,6 +456,39 @@ s_store_done_*       in   as above   done report of the store pipe
 s_store_done_ready   out  1          report taken
 ===================  ===  =========  ======================================
 
+Both descriptors have the fields below, from bit 0 up, so DESC_W is 2 x
+VL_W + 163 (189 at the large build).
+
+==========  ==========================  ====================================
+field       bits                        meaning
+==========  ==========================  ====================================
+tag         0 to 2                      tag
+store       3                           0 load, 1 store
+class       4 to 6                      0 unit-stride, 1 strided, 2 indexed,
+                                        3 whole-register, 4 mask
+fof         7                           fault-only-first
+ordered     8                           indexed, ordered (mop 11)
+vm          9                           0 masked by v0
+nf          10 to 12                    NFIELDS - 1, 0 for whole-register
+                                        and mask accesses
+eew         13 to 15                    data EEW, 0 to 3 for EEW 8 to 64
+emul        16 to 18                    log2 of the data EMUL, two's
+                                        complement, -3 to 3
+index eew   19 to 21                    index EEW of an indexed access, 0
+                                        for the other classes
+index emul  22 to 24                    log2 of its index EMUL as for emul,
+                                        0 for the other classes
+vd          25 to 29                    vd for a load, vs3 for a store
+vs2         30 to 34                    vs2 field, the index register of an
+                                        indexed access
+evl         35 to VL_W + 34             evl
+vstart      VL_W + 35 to 2 x VL_W + 34  vstart
+base        2 x VL_W + 35 to            rs1 value
+            2 x VL_W + 98
+stride      2 x VL_W + 99 to            rs2 value
+            2 x VL_W + 162
+==========  ==========================  ====================================
+
 The queue also drives ``m_done_*``, ``m_store_pending`` and its share of
 ``m_busy`` (an entry is held), and takes the issue, commit and kill ports.
 It does not take ``s_iss_spec``, which changes nothing in the LSU, or
@@ -466,9 +498,10 @@ Ranges
 ~~~~~~
 
 Every legal descriptor with a body goes through a range pipeline of five
-stages after the decode stage. With S the stride for a strided access and
-NFIELDS x EEW / 8 for the other classes, and E = NFIELDS x EEW / 8 the bytes
-of one segment, the range is
+stages after the decode stage. S is the stride of a strided access, and E is
+the bytes of one element with all its fields. For a whole-register or mask
+access S and E are both EEW / 8. For the other classes E is NFIELDS x EEW /
+8, which is also S where the access is not strided. The range is
 
 - base + vstart x S to base + (evl - 1) x S + E - 1 when S is at least 0,
 - base + (evl - 1) x S to base + vstart x S + E - 1 when S is negative.
@@ -523,14 +556,15 @@ registers.
 Done reports
 ~~~~~~~~~~~~
 
-The queue registers one report per cycle and sends it in the next cycle.
-Its own report of an error or an empty body goes out in the second cycle
-after the issue handshake and always wins. ``s_load_done_ready`` is low in a
-cycle with such a report, and ``s_store_done_ready`` is also low while the
-load pipe offers a report. A pipe holds a report that is not taken. A
-report of a tag that the kill of the same cycle drops is taken and not sent.
-An own report has index 0, status error with its cause, or status complete
-with cause 0 for an empty body.
+The queue registers one report per cycle and sends it in the next cycle. Its
+own report of an error or an empty body goes out in the second cycle after
+the issue handshake and always wins. ``s_load_done_ready`` is low in a cycle
+with such a report, and ``s_store_done_ready`` is also low while the load
+pipe offers a report. An own report of a tag that the kill of the same cycle
+drops is not made and lowers neither ready. A pipe holds a report that is
+not taken. A report of a tag that the kill of the same cycle drops is taken
+and not sent. An own report has index 0, status error with its cause, or
+status complete with cause 0 for an empty body.
 
 The queue relies on the issuer's rules, which the bound checker
 (``dv/checkers/dvr_lsu_iq_chk.sv``) asserts in the unit test:
@@ -693,10 +727,10 @@ Kill
 A kill of T drops T and every younger instruction in the LSU (by age):
 descriptors, the work of either pipe, store-queue entries of uncommitted
 stores, load reads not yet taken by the channel, and register file reads not
-yet granted, which the register file drops in the same cycle. Reads and
-probes in flight keep their IDs and page entries until their responses
-arrive, which are then dropped. A granted register file read of a killed tag
-still returns data three cycles later, and it is dropped. No request of a
+yet granted. Reads and probes in flight keep their IDs and page entries
+until their responses arrive, which are then dropped. A register file read
+of a killed tag granted up to and including the kill cycle still returns
+data three cycles after its grant, and it is dropped. No request of a
 killed tag is offered from the cycle after the kill handshake. A done report
 of a killed tag may still go out in the kill cycle and is ignored by the
 issuer. A kill and a commit of the same tag in one cycle is an issuer error,
@@ -732,20 +766,23 @@ hold.
 Register file read order
 ------------------------
 
-Each requester reads its operand in the register file's required order,
-each group once: the index in group order, the store data segment-first (g
-outer, f inner), the mask in group order. The index and mask requesters
-serve both pipes, and they serve instructions in program order: a younger
-instruction's first read of the operand is presented only after every older
-LSU instruction that reads that operand has read it to its end (design
-review L3). A register file read must be held until granted, so a younger
-read waiting on RAW behind a writer that itself waits on WAR behind an older
-reader would otherwise hold the port for good. The store data requester
-serves the store pipe alone, which is already in order.
+Each requester reads its operand in the register file's required order, each
+group once: the index in group order, the store data segment-first (g outer,
+f inner), the mask in group order. The index and mask requesters serve both
+pipes, and they serve instructions in program order: a younger instruction's
+first read of the operand is presented only after every older LSU
+instruction that reads that operand has read it to its end, been killed or
+had its fault taken (design review L3). A register file read must be held
+until granted, so a younger read waiting on RAW behind a writer that itself
+waits on WAR behind an older reader would otherwise hold the port for good.
+The store data requester serves the store pipe alone, which is already in
+order.
 
-A requester reads an operand to its end even after its instruction faults,
-trims or stops, and drops the data, so the register file sees every read it
-expects. Reads of a killed instruction stop at the kill.
+Reads of an instruction stop at the kill that drops it or at the fault
+handshake of its tag. The register file frees the tag's slot at the fault,
+so a later read would be refused with ERR_NOTAG, or taken as a read of the
+next instruction with that tag. Until then a requester reads its operands to
+their end after the instruction trims or stops, and drops the data.
 
 Requests that meet
 ------------------
@@ -868,9 +905,10 @@ What the model made us decide:
 - A trim is sent on the kill port like a fault. The register file needs
   every body group closed, and only a fault at i releases the groups at and
   above i.
-- A requester reads an operand to its end even after its instruction stops,
-  so the program-order rule of the index and mask requesters cannot wait on
-  an instruction that will read no more.
+- The program-order rule of the index and mask requesters must not wait on
+  an instruction that will read no more. A requester reads an operand to its
+  end after its instruction stops, and the rule passes over an instruction
+  once it is killed or its fault is taken.
 - Store-queue entries carry a committed flag beside their tag, and a
   committed entry is older than every load. Tags are reused, and a committed
   store's entries can outlive its tag's next issue.
@@ -880,12 +918,13 @@ What the model made us decide:
 What the model leaves out: byte enables inside a beat (an access covers a
 whole beat, so a merge keeps the younger store's data), a beat alone on the
 second page, read IDs and their limit, the load port's tag ready, tag reuse
-after a kill, the restart of a faulting instruction from vstart, the idle
-count, the mask and store data requesters, and the pipeline stages of the
-checks, which the model takes in one step over the queue, the buffer and the
-table. The checks look at state that only grows or only drains while a load
-waits, so a registered check sees the same entries a cycle later, and the
-stage costs a cycle but not an order.
+after a kill, the restart of a faulting instruction from vstart, the end of
+a faulted instruction's reads at its fault (the model reads its index to the
+end), the idle count, the mask and store data requesters, and the pipeline
+stages of the checks, which the model takes in one step over the queue, the
+buffer and the table. The checks look at state that only grows or only
+drains while a load waits, so a registered check sees the same entries a
+cycle later, and the stage costs a cycle but not an order.
 
 Build status
 ------------

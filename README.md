@@ -164,10 +164,17 @@ from one run of `make ci` on the tree that these notes describe.
 | writes of one write port, no hazards | one per cycle | asserted | asserted | `tb/wrport_stream/<build>/1` |
 
 The conflict rate is the sum of the conflict pulses over the sum of grant and
-conflict pulses. The random mix now draws a tenth of its loads and stores as
-segment operands, and reads of one word for different operands share a bank
-read. At the edge points it gives 15.6% (one lane, two banks), 18.0% (16
-lanes, four banks, eight read ports) and 5.2% (ELEN 32, three read ports).
+conflict pulses. `tb/random` issues 1,500 instructions at the large build and
+5,000 at the small one, ALU, FMA, mask, widening, narrowing, reduction and
+scalar-move operations with 16% loads and 15% stores, at random SEW, LMUL and
+vl (EMUL 1/8 to 8, a tenth of the loads and stores below EMUL 8 as segments),
+on random bases that are a multiple of the EMUL, redrawn while a destination
+overlaps a source unless it is an element-0 destination or one updated in
+place. The FMA unit reads on three ports (NR - 2 below five), the store unit
+on the last, the other units on the rest, loads return through the load port,
+and the cross-lane port is not used. At the edge points the mix gives 15.6%
+(one lane, two banks), 18.0% (16 lanes, four banks, eight read ports) and 5.2%
+(ELEN 32, three read ports).
 Register strides of 1, 2 and 4 read on all eight ports of the large build
 give no conflict, and a stride of 8 gives 15.8%
 (`tb/stride_conflict/large/1`). At one lane the gather takes 1,390 windows
@@ -175,6 +182,11 @@ in 1,450 cycles, because 61 windows need two groups of one bank
 (`tb/xlane_gather_rate/lane1/1`).
 
 ### The chained stream
+
+Each iteration of the stream loads v0 or v8, alternating between the two
+from one iteration to the next, accumulates v24 times the loaded group into
+v16 with vfmacc.vv, and stores v16. The FMA's read ports thus read v24
+(vs1), the loaded group (vs2) and the accumulator v16 (vs3).
 
 At the large build the FMA read ports are granted in 50,588 of the 57,561
 cycles they request (87.9%, `tb/chain_stream/large/1`, which prints the

@@ -85,8 +85,17 @@ Ports
 -----
 
 There is one clock (``clk``) and one synchronous, active-low reset
-(``rst_n``). Every output comes from a flop, except ``s_iss_ready``, which is
-also gated by ``s_kill_valid``. The port budgets are the register file's:
+(``rst_n``). Every output comes from a flop and ``rst_n``, except these,
+which also depend on inputs of the same cycle:
+
+- ``s_iss_ready``, ``m_load_valid`` and ``m_store_valid``, which are low
+  while ``s_kill_valid`` is high.
+- ``s_load_done_ready``, which is low while the queue makes its own report,
+  unless the kill of the same cycle drops that report's tag.
+- ``s_store_done_ready``, which is also low while the load pipe offers a
+  report (``s_load_done_valid``).
+
+The port budgets are the register file's:
 inputs valid within 25% of the period after the edge, outputs valid 35% of
 the period before the next edge. ``s_`` ports receive requests and ``m_``
 ports drive them, so the ready of an ``m_`` channel is an input.

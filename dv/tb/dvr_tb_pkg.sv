@@ -1626,6 +1626,8 @@ package dvr_tb_pkg;
     // rollback figures
     // A rollback is open from its kill handshake until s_kill_ready is
     // high again, and its drain counts the m_perf_drain pulses in between.
+    // It finishes with its last restore write, the last cycle of
+    // m_perf_drain, or at rollback done when nothing drains.
     int rb_count;
     longint rb_sum;
     int rb_max;
@@ -1635,13 +1637,25 @@ package dvr_tb_pkg;
     bit draining;
     bit rb_open;
     int drain_cur;
+    int drain_end = -1;  // cycle of the last drain pulse
     int drain_last = -1;
     int drain_rollbacks;
     longint drain_sum;
     int drain_max;
-    int drain_over;
+    int drain_stray;  // drain pulses with no rollback open
     int bound_min = -1;
     int live_max;
+    int finish_last = -1;
+    int ready_last = -1;
+    real limit_last;
+    int finish_max;
+    int finish_over;
+
+    // the rollback of the run with the least margin to its bound
+    int worst_done = -1;
+    int worst_finish;
+    int worst_ready;
+    real worst_limit;
 
     // The checks of the issue ready against the free entries are on in the
     // undo log tests only, while the block takes no reservation.
@@ -1969,8 +1983,15 @@ package dvr_tb_pkg;
     // the issue stays held while restores drain. The rollback closes when
     // s_kill_ready is high again.
     function void rollback_track(bit kill_ready, bit drain, bit iss_ready);
-      if (!rb_open || now == kill_cycle) return;
-      if (drain) drain_cur++;
+      real margin;
+      if (!rb_open || now == kill_cycle) begin
+        drain_stray += drain;
+        return;
+      end
+      if (drain) begin
+        drain_cur++;
+        drain_end = now;
+      end
       if (kill_wait_rb) begin
         if (kill_ready)
           fail($sformatf(
@@ -1999,24 +2020,43 @@ package dvr_tb_pkg;
       drain_sum += drain_cur;
       if (drain_cur > drain_max) drain_max = drain_cur;
       if (bound_min < 0 || kill_bound < bound_min) bound_min = kill_bound;
+
+      // finish against the bound
+      finish_last = rb_last;
+      if (drain_end > kill_cycle && drain_end - kill_cycle > finish_last)
+        finish_last = drain_end - kill_cycle;
+      ready_last = now - kill_cycle;
+      limit_last = real'(kill_live) / cfg_banks + 6.0;
+      margin = limit_last - finish_last;
+      if (finish_last > finish_max) finish_max = finish_last;
+      if (worst_done < 0 || margin < worst_limit - worst_finish) begin
+        worst_done   = rb_last;
+        worst_finish = finish_last;
+        worst_ready  = ready_last;
+        worst_limit  = limit_last;
+      end
       $display(
-          "CHECK rollback %s %s: %s of tag %0d at cycle %0d, live entries %0d, bound %0d, rollback done after %0d cycles, drain %0d cycles",
-          cfg_test, cfg_name, kill_word(kill_fault), kill_tag, kill_cycle, kill_live, kill_bound,
-          rb_last, drain_cur);
-      if (drain_cur > kill_bound) begin
-        drain_over++;
+          "CHECK rollback %s %s: %s of tag %0d at cycle %0d, live entries %0d, bound %0.3f, rollback done after %0d cycles, drain %0d cycles, last restore write after %0d cycles, s_kill_ready after %0d cycles",
+          cfg_test, cfg_name, kill_word(kill_fault), kill_tag, kill_cycle, kill_live, limit_last,
+          rb_last, drain_cur, finish_last, ready_last);
+      if (margin < 0.0) begin
+        finish_over++;
         $display(
-            "PERF rollback_drain %s %s: drain of %0d cycles after the %s of tag %0d at cycle %0d is past the bound of %0d (%0d live entries / %0d banks + 6)",
-            cfg_test, cfg_name, drain_cur, kill_word(kill_fault), kill_tag, kill_cycle, kill_bound,
-            kill_live, cfg_banks);
+            "PERF rollback_finish %s %s: last restore write %0d cycles after the %s of tag %0d at cycle %0d, past the bound of %0.3f (%0d live entries / %0d banks + 6)",
+            cfg_test, cfg_name, finish_last, kill_word(kill_fault), kill_tag, kill_cycle,
+            limit_last, kill_live, cfg_banks);
       end
     endfunction
 
-    // one line per run for collection; the bound is the tightest of the run
+    // One line per run for collection. Done and bound are the longest and
+    // the tightest of the run, and the figures from finish on belong to the
+    // rollback with the least margin.
     function void rollback_summary();
       if (rb_count == 0) return;
-      $display("PERF rollback %s %s done %0d drain %0d bound %0d", cfg_test, cfg_name, rb_max,
-               drain_max, bound_min);
+      $display(
+          "PERF rollback %s %s done %0d drain %0d bound %0d finish %0d kill_ready %0d limit %0.3f margin %0.3f beyond %0d",
+          cfg_test, cfg_name, rb_max, drain_max, bound_min, worst_finish, worst_ready, worst_limit,
+          worst_limit - worst_finish, finish_over);
     endfunction
 
     // s_kill_ready may stay low only while a rollback or a drain runs. One
@@ -2096,6 +2136,7 @@ package dvr_tb_pkg;
       if (kill_live > live_max) live_max = kill_live;
       rb_open   = 1;
       drain_cur = 0;
+      drain_end = -1;
       kill_mask = '0;
       for (int i = inflight.size() - 1; i >= 0; i--)
       if (inflight[i].seq >= target.seq) begin
@@ -2985,12 +3026,12 @@ package dvr_tb_pkg;
 
       if (core.kill_cycle >= 0) begin
         $display(
-            "PERF %s %s: rollbacks %0d of %0d kills and %0d faults, rollback done mean %0.2f max %0d cycles, %0d beyond the bound, drain mean %0.2f max %0d cycles, %0d beyond the bound, live entries at most %0d",
+            "PERF %s %s: rollbacks %0d of %0d kills and %0d faults, rollback done mean %0.2f max %0d cycles, %0d beyond the bound, drain mean %0.2f max %0d cycles, last restore write max %0d cycles, %0d beyond the bound, live entries at most %0d",
             test, cfg_name, core.rb_count, core.kill_count, core.fault_count,
             (core.rb_count != 0) ? real'(core.rb_sum) / real'(core.rb_count) : 0.0, core.rb_max,
             core.rb_over,
             (core.drain_rollbacks != 0) ? real'(core.drain_sum) / real'(core.drain_rollbacks) : 0.0,
-            core.drain_max, core.drain_over, core.live_max);
+            core.drain_max, core.finish_max, core.finish_over, core.live_max);
       end
       core.rollback_summary();
       begin

@@ -687,10 +687,11 @@
       else if (round % 2) what = $sformatf("one word written by %0d writers", groups);
       else what = $sformatf("%0d words of bank %0d", groups, bank_of(8, 0));
       $display(
-          "PERF crowded_rollback %s: %s, live entries %0d, bound %0d cycles, rollback done after %0d cycles, drain %0d cycles (%s the bound), issue ready after %0d cycles",
-          cfg_name, what, env.core.kill_live, env.core.kill_bound, env.core.rb_last,
-          env.core.drain_last,
-          (env.core.drain_last <= env.core.kill_bound) ? string'("within") : string'("beyond"), resume);
+          "PERF crowded_rollback %s: %s, live entries %0d, bound %0.3f cycles, rollback done after %0d cycles, drain %0d cycles, last restore write after %0d cycles (%s the bound), issue ready after %0d cycles",
+          cfg_name, what, env.core.kill_live, env.core.limit_last, env.core.rb_last,
+          env.core.drain_last, env.core.finish_last,
+          (env.core.finish_last <= env.core.limit_last) ? string'("within") : string'("beyond"),
+          resume);
       if (env.core.kill_live != groups)
         fail($sformatf(
              "the killed writers handed over %0d groups, not %0d", env.core.kill_live, groups));

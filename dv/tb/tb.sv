@@ -1599,6 +1599,7 @@ module tb #(
       "widening_vstart": test_widening_vstart();
       "log_full": test_log_full();
       "crowded_rollback": test_crowded_rollback();
+      "rollback_bound": test_rollback_bound();
       "tag_reuse": test_tag_reuse();
       "rollback_reset": test_rollback_reset();
       "random_spec": test_random_spec();

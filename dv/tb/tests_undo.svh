@@ -700,6 +700,162 @@
     end
   endtask
 
+  // ROLLBACK BOUND
+  // words of one bank, group 0 of every register first
+  function automatic void bank_words(int bank, int count, ref int words[$]);
+    words.delete();
+    for (int g = 0; g < WPR && words.size() < count; g++)
+    for (int r = 0; r < 32 && words.size() < count; r++)
+    if (bank_of(r, g) == bank) words.push_back(r * WPR + g);
+  endfunction
+
+  function automatic int busiest_bank(ref int load[16]);
+    int most;
+    most = 0;
+    foreach (load[b]) if (load[b] > most) most = load[b];
+    return most;
+  endfunction
+
+  // Whole registers, each the one that leaves the busiest bank least busy,
+  // while every sub-log still has RES_BOUND(1) free for the next issue.
+  function automatic void spread_regs(int count, ref int regs[$], ref int load[16]);
+    int room[16];
+    bit used[32];
+    int best;
+    int best_peak;
+    int peak;
+    regs.delete();
+    foreach (load[b]) load[b] = 0;
+    foreach (room[s]) room[s] = UNDO_SUB_DEPTH;
+    foreach (used[r]) used[r] = 0;
+    while (regs.size() < count && log_fits(0, room)) begin
+      best = -1;
+      best_peak = 0;
+      for (int r = 0; r < 32; r++) begin
+        if (used[r]) continue;
+        for (int g = 0; g < WPR; g++) load[bank_of(r, g)]++;
+        peak = busiest_bank(load);
+        for (int g = 0; g < WPR; g++) load[bank_of(r, g)]--;
+        if (best < 0 || peak < best_peak) begin
+          best = r;
+          best_peak = peak;
+        end
+      end
+      used[best] = 1;
+      regs.push_back(best);
+      for (int g = 0; g < WPR; g++) begin
+        load[bank_of(best, g)]++;
+        room[bank_of(best, g) % UNDO_SUBS]--;
+      end
+    end
+  endfunction
+
+  function automatic instr_c register_writer(int reg_num);
+    instr_c ins;
+    ins = new_instr(K_ALU, 0, 0, vlmax_of(0, 0));
+    ins.vd_en = 1;
+    ins.vd_reg = reg_num;
+    ins.en_full_pct = 100;
+    ins.spec = 1;
+    return ins;
+  endfunction
+
+  // Speculative writers are killed from the oldest once every closing write
+  // is accepted and its save has landed, and each rollback must write its
+  // last restore within live entries / BANKS + 6 cycles of the kill. The
+  // cases are five writers of bank 0, as many as its sub-log takes, and
+  // whole registers spread over the banks. A reader issued right behind
+  // rollback done must not be granted before the last drain pulse.
+  task automatic test_rollback_bound();
+    instr_c list[$];
+    instr_c reader;
+    int words[$];
+    int regs[$];
+    int load[16];
+    int groups;
+    int first;
+    int grant;
+    int drain_end;
+    string what;
+    undo_setup();
+    for (int round = 0; round < 3; round++) begin
+      if (round == 1 && crowd_size() <= 5) continue;
+      list.delete();
+      if (round < 2) begin
+        bank_words(0, (round == 1 || crowd_size() < 5) ? crowd_size() : 5, words);
+        foreach (words[k]) list.push_back(one_group_writer(words[k] / WPR, words[k] % WPR));
+        groups = list.size();
+        what = $sformatf("%0d single-group writers of bank 0", groups);
+      end else begin
+        spread_regs(8, regs, load);
+        foreach (regs[k]) list.push_back(register_writer(regs[k]));
+        groups = list.size() * WPR;
+        what = $sformatf("%0d whole-register writers, at most %0d words in one bank", list.size(),
+                         busiest_bank(load));
+      end
+      if (list.size() == 0) undo_stop($sformatf("round %0d has no writer", round));
+
+      env.core.hold_commit = 1;
+      foreach (list[k]) push(list[k]);
+      wait_issued();
+      foreach (list[k])
+      for (int g = list[k].dlo; g <= list[k].dhi; g++) wait_closed(list[k], g, "writers");
+
+      // With no read traffic the saves land within a few cycles.
+      tick(16);
+      reader = mk_read(list[0].vd_reg, 0, 0, 0, vlmax_of(0, 0));
+      reader.spec = 1;
+      env.core.prog.push_back(reader);
+      env.core.fast = 1;
+      undo_kill(list[0], 0, 0, "kill of the oldest writer");
+      wait_drain("restore drain");
+      drain_end = env.core.drain_end;
+
+      // reader behind the drain
+      wait_taken(reader, "reader behind the rollback");
+      first = reader.lo[1];
+      phase = "read behind the drain";
+      for (int left = undo_wait_limit; !reader.granted.exists(65536 + first); left--) begin
+        if (left == 0) undo_stop("the read behind the rollback was not granted");
+        tick(1);
+      end
+      grant = reader.granted[65536+first];
+
+      $display(
+          "PERF rollback_bound %s: %s, live entries %0d, rollback done after %0d cycles, drain %0d cycles, last restore write after %0d cycles, s_kill_ready after %0d cycles, bound %0.3f cycles, margin %0.3f, reader issued after %0d and granted after %0d cycles",
+          cfg_name, what, env.core.kill_live, env.core.rb_last, env.core.drain_last,
+          env.core.finish_last, env.core.ready_last, env.core.limit_last,
+          env.core.limit_last - env.core.finish_last, reader.issue_cycle - env.core.kill_cycle,
+          grant - env.core.kill_cycle);
+      if (env.core.kill_live != groups)
+        fail($sformatf("%s: the model counts %0d live entries, not %0d", what, env.core.kill_live,
+                       groups));
+      if (env.core.finish_last > env.core.limit_last)
+        fail($sformatf(
+             "%s: last restore write %0d cycles after the kill, past %0d live entries / %0d banks + 6 = %0.3f",
+             what,
+             env.core.finish_last,
+             env.core.kill_live,
+             BANKS,
+             env.core.limit_last
+             ));
+      if (drain_end < 0)
+        fail($sformatf("%s: no m_perf_drain pulse for %0d restores", what, groups));
+      else if (reader.issue_cycle <= drain_end && grant <= drain_end)
+        fail($sformatf(
+             "%s: reader issued at cycle %0d during the drain granted at cycle %0d, before the last drain pulse at cycle %0d",
+             what,
+             reader.issue_cycle,
+             grant,
+             drain_end
+             ));
+      env.core.hold_commit = 0;
+      check_state("the rollback");
+    end
+    if (env.core.drain_stray != 0)
+      fail($sformatf("m_perf_drain high in %0d cycles with no rollback open", env.core.drain_stray));
+  endtask
+
   task automatic test_tag_reuse();
     instr_c load;
     instr_c reader;

@@ -1599,7 +1599,8 @@ module tb #(
       "widening_vstart": test_widening_vstart();
       "log_full": test_log_full();
       "crowded_rollback": test_crowded_rollback();
-      "rollback_bound": test_rollback_bound();
+      "rollback_bound": test_rollback_bound(0, 1);
+      "rollback_spread": test_rollback_bound(2, 2);
       "tag_reuse": test_tag_reuse();
       "rollback_reset": test_rollback_reset();
       "random_spec": test_random_spec();

@@ -762,11 +762,12 @@
 
   // Speculative writers are killed from the oldest once every closing write
   // is accepted and its save has landed, and each rollback must write its
-  // last restore within live entries / BANKS + 6 cycles of the kill. The
-  // cases are five writers of bank 0, as many as its sub-log takes, and
-  // whole registers spread over the banks. A reader issued right behind
-  // rollback done must not be granted before the last drain pulse.
-  task automatic test_rollback_bound();
+  // last restore within live entries / BANKS + 6 cycles of the kill. Rounds
+  // 0 and 1 crowd bank 0 with five writers and with as many as its sub-log
+  // takes; round 2 spreads whole registers over the banks. A reader issued
+  // right behind rollback done must not be granted before the last drain
+  // pulse.
+  task automatic test_rollback_bound(int first_round, int last_round);
     instr_c list[$];
     instr_c reader;
     int words[$];
@@ -778,7 +779,7 @@
     int drain_end;
     string what;
     undo_setup();
-    for (int round = 0; round < 3; round++) begin
+    for (int round = first_round; round <= last_round; round++) begin
       if (round == 1 && crowd_size() <= 5) continue;
       list.delete();
       if (round < 2) begin

@@ -371,7 +371,7 @@ m_perf_rd_hazard         out   NR          read held by a hazard
 m_perf_iss_undo_stall    out   1           issue held by a full undo log
 m_perf_rollback          out   1           rollback done, or the cycle
                                            before it
-m_perf_drain             out   1           restores are draining
+m_perf_drain             out   1           a restore is written in lane 0
 =======================  ====  ==========  ==================================
 
 NSRC = 4 + NW. Error source 0 is the issue port, 1 the commit port, 2 the
@@ -702,8 +702,14 @@ done and its restores have drained.
   already in the transfer buffer and writes in the port stages wait. A
   return held in the transfer buffer leaves three cycles after rollback
   done at the earliest.
-- Rollback done comes within (live undo entries of the lane / BANKS) + 6
-  cycles of the kill handshake.
+- Rollback done comes three cycles after the kill handshake. The rollback
+  finishes with its last restore write, and ``s_kill_ready`` is high again in
+  the next cycle. A bank takes one restore per cycle from the fourth cycle
+  after the handshake, so a rollback with N restores in one bank finishes
+  N + 3 cycles after the handshake at the earliest. The requirement of
+  (live undo entries of the lane / BANKS) + 6 cycles to the last restore
+  write is therefore met while the restores are spread over the banks and
+  missed when they crowd one bank.
 
 Cross-lane reads
 ~~~~~~~~~~~~~~~~
@@ -866,5 +872,7 @@ so they stay out of the grant path. The others show in the cycle they count.
   room.
 - ``m_perf_rollback``: high in the cycle of rollback done and in the cycle
   before it, so every accepted kill or fault counts two cycles.
+- ``m_perf_drain``: a restore was written to a bank of lane 0 in this
+  cycle. The last such cycle of a rollback is its finish.
 - The bank conflict rate of a run is the sum of conflict pulses over the sum
   of grant and conflict pulses.

@@ -187,9 +187,14 @@ wrport_queue_room     writes to other banks accepted while a write to a
 ====================  ======================================================
 
 Every test that takes a rollback prints a ``PERF rollback`` line with the
-longest rollback done and drain of the run against live entries / BANKS + 6,
-and fails when rollback done passes the bound. The live entries are the
-model's count in the kill cycle, taken before the model applies the kill.
+longest rollback done and drain of the run, and for the rollback with the
+least margin its last restore write (the last ``m_perf_drain`` cycle),
+``s_kill_ready`` and the margin against live entries / BANKS + 6. Every test
+fails when rollback done passes the bound. ``rollback_bound`` (restores
+crowded into one bank) and ``rollback_spread`` (whole registers spread over
+the banks) also fail when the last restore write passes it. The live entries
+are the model's count in the kill cycle, taken before the model applies the
+kill.
 The undo and cross-lane runs that still fail are listed in
 ``dv/known_issues.txt`` with their reasons. The undo tests also check that no write is accepted between a kill and rollback
 done. The narrow build (one lane, 16 banks, eight undo words) runs

@@ -6,3 +6,4 @@
 -GNR=8
 -GNW=4
 -GUNDO_DEPTH=128
+dv/macros/fakeregfile_32x46.v

@@ -26,9 +26,13 @@ module dvr_ram #(
 
   // SHAPE SELECTION
   localparam integer MACRO_WIDTH = 64;
+  localparam integer PAIR_DEPTH = 32;
+  localparam integer PAIR_WIDTH = 46;  // word of each macro of the pair
+  localparam integer HALF_WIDTH = WIDTH / 2;
   localparam integer SMALL_DEPTH = 64;
   localparam integer STACK_DEPTH = 128;
   localparam integer STACK_ADDR_W = 7;
+  localparam USE_PAIR = (WIDTH == MACRO_WIDTH) && (DEPTH == PAIR_DEPTH);
   localparam USE_SMALL = (WIDTH == MACRO_WIDTH) && (DEPTH == SMALL_DEPTH);
   localparam USE_STACK = (WIDTH == MACRO_WIDTH) && (DEPTH >= STACK_DEPTH) &&
       ((DEPTH % STACK_DEPTH) == 0);
@@ -44,7 +48,31 @@ module dvr_ram #(
   end
 
   generate
-    if (USE_SMALL) begin : g_rf64
+    if (USE_PAIR) begin : g_rf32
+      // Bytes 0 to 3 go to the first macro and bytes 4 to 7 to the second, each in its low
+      // 32 bits. The top 14 bits of both are masked off and never read.
+      genvar h;
+      for (h = 0; h < 2; h = h + 1) begin : g_half
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [PAIR_WIDTH-1:0] half_data;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        fakeregfile_32x46 u_macro (
+            .rclk(clk),
+            .ren_in(rd_en),
+            .raddr_in(rd_addr),
+            .rdata_out(half_data),
+            .wclk(clk),
+            .wen_in(wr_en),
+            .waddr_in(wr_addr),
+            .wdata_in({{(PAIR_WIDTH - HALF_WIDTH) {1'b0}}, wr_data[h*HALF_WIDTH+:HALF_WIDTH]}),
+            .wmask_in({{(PAIR_WIDTH - HALF_WIDTH) {1'b0}}, bit_mask[h*HALF_WIDTH+:HALF_WIDTH]})
+        );
+
+        assign rd_data[h*HALF_WIDTH+:HALF_WIDTH] = half_data[HALF_WIDTH-1:0];
+      end
+
+    end else if (USE_SMALL) begin : g_rf64
       fakeregfile_64x64 u_macro (
           .rclk(clk),
           .ren_in(rd_en),

@@ -6,3 +6,4 @@
 -GNR=4
 -GNW=2
 -GUNDO_DEPTH=16
+dv/macros/fakeregfile_32x46.v

@@ -6,3 +6,4 @@
 -GNR=3
 -GNW=1
 -GUNDO_DEPTH=8
+dv/macros/fakeregfile_32x46.v

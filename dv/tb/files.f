@@ -1,5 +1,6 @@
 +incdir+dv/model
 +incdir+dv/tb
+dv/macros/fakeregfile_32x46.v
 dv/macros/fakeregfile_64x64.v
 dv/macros/fakeregfile_128x64.v
 dv/checkers/dvr_top_chk.sv

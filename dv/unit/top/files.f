@@ -17,6 +17,7 @@ rtl/dvr_undo.v
 rtl/dvr_lane.v
 rtl/dvr_xlane.v
 rtl/dvr_top.v
+dv/macros/fakeregfile_32x46.v
 dv/macros/fakeregfile_64x64.v
 dv/macros/fakeregfile_128x64.v
 dv/checkers/dvr_top_chk.sv

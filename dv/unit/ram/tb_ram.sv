@@ -15,6 +15,7 @@ module tb #(
   localparam int BYTES = WIDTH / 8;
   localparam int CYCLES = 20000;
   localparam int WATCHDOG = CYCLES + 100;
+  localparam bit USE_PAIR = (WIDTH == 64) && (DEPTH == 32);
   localparam bit USE_SMALL = (WIDTH == 64) && (DEPTH == 64);
   localparam bit USE_STACK = (WIDTH == 64) && (DEPTH >= 128) && (DEPTH % 128 == 0);
 
@@ -47,7 +48,11 @@ module tb #(
   // Each shape must elaborate the form the wrapper promises, so a wrong pick fails to build.
   wire [WIDTH-1:0] form_data;
   generate
-    if (USE_SMALL) begin : g_expect_small
+    if (USE_PAIR) begin : g_expect_pair
+      assign form_data = {
+        dut.g_rf32.g_half[1].u_macro.rdata_out[31:0], dut.g_rf32.g_half[0].u_macro.rdata_out[31:0]
+      };
+    end else if (USE_SMALL) begin : g_expect_small
       assign form_data = dut.g_rf64.u_macro.rdata_out;
     end else if (USE_STACK) begin : g_expect_stack
       assign form_data = dut.g_rf128.data_mux;

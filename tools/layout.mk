@@ -9,24 +9,33 @@ PNR_CORES ?= 4
 PNR_DIR = $(BUILD)/pnr
 PNR_EXE := $(shell command -v laypnr)
 
-# Barred cells and slow-corner libraries of the platform, as make synth reads them
-PNR_LIB_FLAGS = $(foreach lib,$(call platform_setting,WC_NLDM_LIB_FILES),--lib $(lib))
+# Barred cells and slow-corner libraries of the platform, as make synth reads them, with the
+# macro libraries last
+PNR_LIBS = $(call platform_setting,WC_NLDM_LIB_FILES) $(MACRO_LIBS)
+PNR_LIB_FLAGS = $(foreach lib,$(PNR_LIBS),--lib $(lib))
 PNR_DONT_USE_FLAGS = $(foreach cell,$(call platform_setting,DONT_USE_CELLS),--dont-use '$(cell)')
+
+# $(call macro_free_list,LIST,COPY) copies LIST without the lines that name a macro model. A
+# model that a nested list still names is read, and gatesyn then puts the cell in its place
+# with SV-003/cell-text, on which the steps below fail.
+macro_free_list = grep -v -x -F $(foreach model,$(MACRO_MODELS),-e $(model)) $(1) > $(2)
 
 # $(call pnr_synth,UNIT,LIST,FOLDER,THREADS) writes FOLDER/UNIT.v and the stages that guide
 # the equivalence check. A constraint that gatesyn could not apply (SDC-002, SDC-006) fails.
 define pnr_synth
-rm -rf $(3) && mkdir -p $(3) && \
+rm -rf $(3) && mkdir -p $(3) && $(call macro_free_list,$(2),$(3)/sources.f) && \
 gatesyn --top $(1) $(PNR_LIB_FLAGS) $(PNR_DONT_USE_FLAGS) --sdc $(PNR_SDC) --same-polarity \
   --reset rst_n --language 1364-2005 --threads $(4) --stages $(3)/stages \
-  --stat $(3)/cells.rpt -o $(3)/$(1).v -f $(2) > $(3)/synth.log 2>&1 && \
-! grep -E 'SDC-00[26]' $(3)/synth.log
+  --stat $(3)/cells.rpt -o $(3)/$(1).v -f $(3)/sources.f > $(3)/synth.log 2>&1 && \
+! grep -E 'SDC-00[26]|SV-003/cell-text' $(3)/synth.log
 endef
 
-# $(call pnr_ref,UNIT,LIST,FOLDER) writes the reference of the equivalence check and its findings
+# $(call pnr_ref,UNIT,FOLDER) writes the reference of the equivalence check and its findings
+# from the list that pnr_synth left in FOLDER
 define pnr_ref
-gatesyn ref --top $(1) $(PNR_LIB_FLAGS) --language 1364-2005 -o $(3)/ref.v \
-  --findings $(3)/ref.found -f $(2) > $(3)/ref.log 2>&1
+gatesyn ref --top $(1) $(PNR_LIB_FLAGS) --language 1364-2005 -o $(2)/ref.v \
+  --findings $(2)/ref.found -f $(2)/sources.f > $(2)/ref.log 2>&1 && \
+! grep -E 'SV-003/cell-text' $(2)/ref.log
 endef
 
 # The flow's synthesis step is skipped by handing make its two outputs as old (-o), as the
@@ -57,9 +66,11 @@ PNR_TOP_SHARE ?= 5
 
 pnr-cover:
 	@mkdir -p $(PNR_DIR)/top; start=$$(date +%s); \
+	$(call macro_free_list,$(PNR_LIST),$(PNR_DIR)/top/sources.f) && \
 	gatesyn --top dvr_top $(PNR_LIB_FLAGS) $(PNR_DONT_USE_FLAGS) --sdc $(PNR_SDC) --same-polarity \
 	  --reset rst_n --language 1364-2005 --threads $(PNR_CORES) $(foreach unit,$(PNR_UNITS),--keep $(unit)) \
-	  --stat $(PNR_DIR)/top/cells.rpt -f $(PNR_LIST) > $(PNR_DIR)/top/synth.log 2>&1 || \
+	  --stat $(PNR_DIR)/top/cells.rpt -f $(PNR_DIR)/top/sources.f > $(PNR_DIR)/top/synth.log 2>&1 && \
+	  ! grep -E 'SV-003/cell-text' $(PNR_DIR)/top/synth.log || \
 	  { echo "FAIL synthesis of dvr_top with the units kept (log $(PNR_DIR)/top/synth.log)"; exit 1; }; \
 	awk -v share=$(PNR_TOP_SHARE) -v seconds=$$(($$(date +%s) - start)) \
 	  '/^=== / { module = $$2 } / cells$$/ && !(module in cells) { cells[module] = $$1 } \
@@ -76,7 +87,7 @@ pnr-unit:
 	@echo "layout of $(PNR_UNIT), logs in $(PNR_DIR)/$(PNR_UNIT)"
 	@start=$$(date +%s); \
 	{ $(call pnr_synth,$(PNR_UNIT),$(PNR_LIST),$(PNR_DIR)/$(PNR_UNIT)/synth,$(PNR_CORES)) && \
-	  $(call pnr_ref,$(PNR_UNIT),$(PNR_LIST),$(PNR_DIR)/$(PNR_UNIT)/synth); } || \
+	  $(call pnr_ref,$(PNR_UNIT),$(PNR_DIR)/$(PNR_UNIT)/synth); } || \
 	  { echo "FAIL synthesis of $(PNR_UNIT) (log $(PNR_DIR)/$(PNR_UNIT)/synth/synth.log)"; exit 1; }; \
 	synth=$$(date +%s); \
 	$(call pnr_flow,$(PNR_UNIT)) || \
@@ -101,7 +112,7 @@ input_paths:
   - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$(1)'
 verilog_design2_top: '$(1)'
-liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(call platform_setting,WC_NLDM_LIB_FILES),'$(lib)'))]
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(strip $(PNR_LIBS)),'$(lib)'))]
 mode: replace
 golden_x: GOLDEN_X
 coarse_cells: true

@@ -5,7 +5,7 @@ foreach word $argv {
   }
   set arg($key) $value
 }
-foreach key {root list sdc out top reset keep libs dont_use threads} {
+foreach key {root list sdc out top reset keep libs macro_libs dont_use threads} {
   if {![info exists arg($key)] || ([string trim $arg($key)] eq "" && $key ne "keep")} {
     error "missing argument $key"
   }
@@ -15,7 +15,51 @@ set out [file normalize $arg(out)]
 set sdc [file normalize $arg(sdc)]
 cd $arg(root)
 
+# LIBRARIES
+# The macro libraries are in ns and the cell libraries in ps. The first library read sets the
+# unit, so the macros come last.
+foreach lib [concat $arg(libs) $arg(macro_libs)] {
+  if {![file isfile $lib]} {
+    error "no such library: $lib"
+  }
+  read_liberty $lib
+}
+set_dont_use $arg(dont_use)
+set_thread_count $arg(threads)
+
+# Each macro library holds one cell of its own name
+set macros {}
+foreach lib $arg(macro_libs) {
+  set name [file rootname [file tail $lib]]
+  if {[llength [get_lib_cells -quiet $name/$name]] != 1} {
+    error "$lib: no cell $name"
+  }
+  lappend macros $name
+}
+
 # FILE LIST
+# A simulation model of a macro is left out, so that the macro stays a cell of its library.
+proc is_macro_model {path} {
+  global macros
+  set fh [open $path]
+  set text [read $fh]
+  close $fh
+  set names [regexp -all -inline -line {^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)} $text]
+  set found 0
+  set others 0
+  foreach {line name} $names {
+    if {$name in $macros} {
+      incr found
+    } else {
+      incr others
+    }
+  }
+  if {$found > 0 && $others > 0} {
+    error "$path: a macro model beside other modules"
+  }
+  return [expr {$found > 0}]
+}
+
 # The reader takes no file lists, so nested lists, include folders, parameters and sources
 # are picked out here.
 proc read_list {path} {
@@ -42,7 +86,11 @@ proc read_list {path} {
       if {![file isfile $word]} {
         error "$path: no such source: $word"
       }
-      lappend sources $word
+      if {[is_macro_model $word]} {
+        puts "macro model left out: $word"
+      } else {
+        lappend sources $word
+      }
     }
   }
 }
@@ -54,16 +102,6 @@ read_list $arg(list)
 if {[llength $sources] == 0} {
   error "$arg(list): no sources"
 }
-
-# LIBRARIES
-foreach lib $arg(libs) {
-  if {![file isfile $lib]} {
-    error "no such library: $lib"
-  }
-  read_liberty $lib
-}
-set_dont_use $arg(dont_use)
-set_thread_count $arg(threads)
 
 # DESIGN
 set read_args [list -top $arg(top) -language 1364-2005]
@@ -122,6 +160,14 @@ report_cell_usage > $out/cells.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_checks -path_count 500 -digits 1 > $out/worst.rpt
 report_checks -slack_max 0 -format end -path_count 100000000 -digits 1 > $out/failing.rpt
+
+# Macro instances and their cells, by which the summary finds paths at macro pins
+set macro_cells [get_cells -hierarchical -quiet -filter "is_macro == true" *]
+set fh [open $out/macros.txt w]
+foreach cell $macro_cells {
+  puts $fh "[string map {\\ ""} [get_full_name $cell]] [get_property $cell ref_name]"
+}
+close $fh
 
 # Worst path through each unit and worst path ending in it
 proc report_units {file} {
@@ -205,7 +251,7 @@ report_checks -from [cells_of {u_chain/head_reg*}] -to [cells_of {g_lane[*].u_la
 
 # SPECULATION AND BANK PATHS
 # Units that are not kept are joined to their parent with a dot, and some names are escaped,
-# so registers are picked by their full names.
+# so registers are picked by their full names. The clocked macros count as registers here.
 set register_cells [dict create]
 foreach cell [all_registers -cells] {
   dict set register_cells [string map {\\ ""} [get_full_name $cell]] $cell
@@ -244,6 +290,16 @@ section $file bank_in
 report_checks -to $bank_registers -digits 1 >> $file
 section $file bank_out
 report_checks -from $bank_registers -digits 1 >> $file
+
+# MACRO PATHS
+section $file "macro_read from [llength $macro_cells] macros"
+if {[llength $macro_cells] > 0} {
+  report_checks -from $macro_cells -digits 1 >> $file
+}
+section $file "macro_write into [llength $macro_cells] macros"
+if {[llength $macro_cells] > 0} {
+  report_checks -to $macro_cells -digits 1 >> $file
+}
 
 # CROSS-LANE PATHS
 # The operand lookup, the RAW query of the candidate words and the read-port wait counts reach

@@ -100,6 +100,11 @@ def bus(name):
     return re.sub(r"\[\d+\]", "[*]", point(name))
 
 
+# Instance of a pin, without escapes
+def instance_of(name):
+    return name.replace("\\", "").rsplit("/", 1)[0]
+
+
 def split_paths(text):
     return [part for part in re.split(r"(?=^Endpoint )", text, flags=re.MULTILINE)
             if part.startswith("Endpoint ")]
@@ -139,13 +144,33 @@ def main():
     total = float(figure(results, r"^total negative slack (-?[0-9.]+)$", "total negative slack"))
     cpu = float(figure(results, r"^cpu ([0-9.]+) s$", "cpu time"))
 
-    failing = len(re.findall(r"^Endpoint ", read(folder / "failing.rpt"), re.MULTILINE))
+    failing_ends = re.findall(r"^Endpoint (\S+),", read(folder / "failing.rpt"), re.MULTILINE)
+    failing = len(failing_ends)
     if (failing == 0) != (worst >= 0):
         raise ReportError(f"failing.rpt: {failing} endpoints against a worst slack of {worst}")
 
     worst_paths = [parse_path(part, "worst.rpt", args.flat) for part in split_paths(read(folder / "worst.rpt"))]
     if not worst_paths:
         raise ReportError("worst.rpt: no path")
+
+    # MACROS
+    # A build without macros leaves the list empty, but never missing.
+    macro_file = folder / "macros.txt"
+    if not macro_file.is_file():
+        raise ReportError("macros.txt: missing")
+    macros = {}
+    for line in macro_file.read_text().splitlines():
+        words = line.split()
+        if len(words) != 2:
+            raise ReportError(f"macros.txt: line not understood: {line}")
+        macros[words[0]] = words[1]
+    macro_cells = {}
+    for cell in macros.values():
+        macro_cells[cell] = macro_cells.get(cell, 0) + 1
+    macro_starts = sum(instance_of(path["start"]) in macros for path in worst_paths)
+    macro_ends = sum(instance_of(path["end"]) in macros for path in worst_paths)
+    failing_at_macros = sum(instance_of(end) in macros for end in failing_ends)
+
     families = {}
     for path in worst_paths:
         families.setdefault((bus(path["start"]), bus(path["end"])), path)
@@ -157,6 +182,10 @@ def main():
         f"worst slack            {worst:.1f} ps",
         f"total negative slack   {total:.1f} ps",
         f"failing endpoints      {failing}",
+        f"macros                 {len(macros)}"
+        + "".join(f", {count} {cell}" for cell, count in sorted(macro_cells.items())),
+        f"macro pins             {macro_starts} starts and {macro_ends} ends of the "
+        f"{len(worst_paths)} worst paths, {failing_at_macros} of the failing endpoints",
         f"layout estimate        clock of {estimate.group(1)} ps {estimate.group(2)}",
         f"synthesis cpu          {cpu:.0f} s",
         f"wall time              {args.seconds} s",
@@ -178,7 +207,7 @@ def main():
     for title, report in reports:
         lines += ["", title]
         for name, text in sections(read(folder / report), report).items():
-            count = re.search(r"\s(\d+) (cells|registers)$", name)
+            count = re.search(r"\s(\d+) (cells|registers|macros)$", name)
             if count and count.group(1) == "0":
                 lines.append(f"{name}: none")
                 continue

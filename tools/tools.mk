@@ -3,9 +3,16 @@
 SIM ?= poppy
 export SIM
 
+# MACROS
+# The register-file macros that the RAM wrapper can pick. Synthesis takes each from its Liberty
+# file as a cell and never builds its simulation model, and the lint keeps it as a black box.
+MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_MODELS = $(foreach macro,$(MACROS),dv/macros/$(macro).v)
+MACRO_LIBS = $(foreach macro,$(MACROS),$(SYNTH_PLATFORM)/lib/NLDM/$(macro).lib)
+
 # SYNTHESIS LINT
 # Refuses latches, combinational loops, undriven and multiply driven nets in the shipped builds.
-SYNTH_LINT := gatesyn lint --top dvr_top --rules chip --no-latches
+SYNTH_LINT := gatesyn lint --top dvr_top --rules chip --no-latches $(foreach macro,$(MACROS),--blackbox $(macro))
 ELAB_RESULTS := $(foreach build,large small,$(BUILD)/logs/elab/$(build).result) \
                 $(foreach list,$(LSU_LISTS),$(BUILD)/logs/elab/$(list).result)
 
@@ -41,7 +48,8 @@ define SYNTH_RUN
 @start=$$(date +%s); \
 gatesyn tools/synth.tcl root=$(SYNTH_ROOT) list=$(SYNTH_LIST) sdc=$(SYNTH_SDC) out=$(SYNTH_DIR) \
   top=dvr_top reset=rst_n "keep=$(SYNTH_KEEP)" threads=$(SYNTH_THREADS) \
-  "libs=$(call platform_setting,WC_NLDM_LIB_FILES)" 'dont_use=$(call platform_setting,DONT_USE_CELLS)' \
+  "libs=$(call platform_setting,WC_NLDM_LIB_FILES)" "macro_libs=$(MACRO_LIBS)" \
+  'dont_use=$(call platform_setting,DONT_USE_CELLS)' \
   > $(SYNTH_DIR)/synth.log 2>&1 || { grep -E '^(ERROR|Error)' $(SYNTH_DIR)/synth.log; exit 1; }; \
 python3 tools/synth_summary.py $(SYNTH_DIR) --netlist $(SYNTH_DIR)/dvr_top.v \
   --seconds $$(($$(date +%s) - start)) $(if $(strip $(SYNTH_KEEP)),,--flat)

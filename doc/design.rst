@@ -319,6 +319,40 @@ the write-port ranks.
 Each bank queue holds four entries. Its head writes the bank every cycle it is
 not empty, unless it waits for its save or a restore takes the bank.
 
+Storage
+-------
+
+Every bank and every undo sub-log is a ``dvr_ram``, which picks its storage
+by shape (``dvr_ram`` below). The shipped builds map as follows:
+
+=====  ==================  ========  ==================================
+build  arrays              shape     storage
+=====  ==================  ========  ==================================
+large  64 banks            32 x 64   a pair of fakeregfile_32x46 each,
+                                     128 macros in all
+large  64 undo sub-logs    16 x 64   flops
+small  8 banks             16 x 64   flops
+small  8 undo sub-logs     8 x 64    flops
+=====  ==================  ========  ==================================
+
+In a pair, bytes 0 to 3 of the word go to the low 32 bits of one macro and
+bytes 4 to 7 to the other. The top 14 bits of both macros are masked off on
+every write and never read. In the large build the pairs take the place of
+131,072 storage flops and 4,096 read-register flops.
+
+The small build keeps its banks in flops. A 16-deep bank would fill only half
+of a 32-deep pair, and the design review did not count a half-empty macro as a
+fit. The sub-logs (16 deep in the large build, 8 in the small) would fill half
+or a quarter of a pair and stay in flops too. Of the test points, the one-lane
+points (``edge_lane1``, ``edge_narrow``) hold 32 x 64 banks in pairs as well,
+and the 16-lane point (``edge_wide``) holds 64 x 64 banks, one
+fakeregfile_64x64 each.
+
+A macro read is registered inside the macro like a flop read, and the bank
+word then passes the overlay merge into the port alignment flop of
+``dvr_rdarb``. That path has +2,006.6 ps of slack in the flat synthesis of the
+large build, and the writes into the macros +675.0 ps.
+
 Paths that do not start at a flop
 ---------------------------------
 
@@ -856,10 +890,14 @@ span_hi       out   GRP_W+1   one past the last field's body, body_hi
 dvr_ram
 ~~~~~~~
 
-Parameters DEPTH and WIDTH (a multiple of 8). A register-file macro is used
-when WIDTH is 64 and DEPTH is 64 (one fakeregfile 64x64) or a multiple of 128
-(fakeregfile 128x64 macros stacked in depth). Flops are used otherwise, which
-keeps every flop array at 32 x 64 bits or less.
+Parameters DEPTH and WIDTH (a multiple of 8). Register-file macros are used
+where WIDTH is 64 and DEPTH is one of these:
+
+- 32: two fakeregfile_32x46 side by side, 32 bits of the word in each,
+- 64: one fakeregfile_64x64,
+- a multiple of 128: fakeregfile_128x64 macros stacked in depth.
+
+Flops are used otherwise. Byte enables become the macros' bit mask.
 
 ============  ====  ============  =======================================
 port          dir   width         meaning

@@ -53,7 +53,7 @@ Unit tests
    * - dvr_ram
      - random byte-enable traffic, a read of the row being written returns
        the old word
-     - depths 16 and 32 (flops), 64 and 256 (macros)
+     - depth 16 (flops), 32, 64 and 256 (macros)
    * - dvr_rdarb
      - grants, priority, the 2 x NR bound, bypass merge, latency, drops, reset
        in mid-traffic, ports granted together on one word for different

@@ -5,7 +5,11 @@ set clock_period 2604
 set input_max [expr {0.25 * $clock_period}]
 set input_min 50
 set output_max [expr {0.35 * $clock_period}]
-set output_min 50
+
+# An output minimum delay is the negative of the hold that the receiver needs, so the
+# 50 ps that outputs are held after the edge is -50. The inputs' +50 is the earliest
+# change that a requester's flops make after the edge.
+set output_min -50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]

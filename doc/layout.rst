@@ -6,7 +6,8 @@ cross-lane port (``dvr_xlane``) as separate blocks, each at the smallest
 parameter set that the parameter checks of ``dvr_top`` accept. Each unit is
 synthesized on its own, then placed and routed by the stock
 OpenROAD-flow-scripts flow on ASAP7 from that netlist, and signed off at the
-slow and the fast corner at 384 MHz. ``make pnr`` runs the three units in turn.
+slow and the fast corner at 384 MHz. The lane's banks are register-file
+macros, four of them at this size. ``make pnr`` runs the three units in turn.
 The tool commands are in ``tools/``.
 
 Sizes
@@ -19,24 +20,27 @@ lay out units, and we take them at that size too.
 =============================  ===============================  ===========
 design                         parameters                       cells
 =============================  ===============================  ===========
-``dvr_top``, large build       as shipped                       1,531,630
-``dvr_top``, units kept        smallest set                     97,579
+``dvr_top``, large build       as shipped, banks in flops       1,531,630
+``dvr_top``, units kept        smallest set                     82,205
 ``dvr_chain``                  smallest set                     63,299
-``dvr_lane``                   smallest set                     32,745
+``dvr_lane``                   smallest set                     15,684
 ``dvr_xlane``                  smallest set                     1,979
 =============================  ===============================  ===========
 
 The smallest set is VLEN 128, one lane, two banks, ELEN 64, three read ports,
 one write port and eight undo words (``syn/pnr/dvr_pnr.f``). The counts are
-those of synthesis at the slow corner before layout. The large build's figure
-is from ``make synth SYNTH_KEEP=`` (flat), the whole top at the smallest set
-from the units' share check of ``make pnr`` (units kept), and the units from
-``make pnr``.
+those of synthesis at the slow corner before layout, and a macro counts as
+one cell. The large build's figure is from ``make synth SYNTH_KEEP=`` (flat)
+before its banks went into macros, and has not been taken again since. The
+whole top at the smallest set is from the units' share check of ``make pnr``
+(units kept), and the units are from ``make pnr-unit``.
 
-A lane keeps 4,096 bits of register storage in flops even at VLEN 128, and
-the scoreboard's eight slots, their hazard checks and the write port stage
-do not shrink with the parameters. With the three units kept, the top's own
-logic is 356 of 97,579 cells, so the units cover the design. ``make pnr``
+At the smallest set each of the lane's two banks is 32 x 64, which the RAM
+wrapper maps to a pair of fakeregfile_32x46 macros, so the lane holds four
+macros. Its undo log, arbiter and write queues stay in flops. The
+scoreboard's eight slots, their hazard checks and the write port stage do
+not shrink with the parameters. With the three units kept, the top's own
+logic is 353 of 82,205 cells, so the units cover the design. ``make pnr``
 checks this first and fails if more than 5% of the top's cells lie outside
 the units. The lane is laid out once, because every lane is the same.
 
@@ -50,9 +54,24 @@ Constraints
 
 ``syn/pnr/dvr_pnr.sdc`` holds the clock and the port budgets of the
 specification (Port timing): a 2,604 ps clock with 50 ps of uncertainty,
-inputs at most 651 ps after the edge, outputs valid 911 ps before the next
-edge, and minimum delays of 50 ps on both. Every port gets a maximum and a
-minimum delay.
+inputs at most 651 ps after the edge, and outputs valid 911 ps before the
+next edge. Every port gets a maximum and a minimum delay.
+
+Both sides of a port hold their data at least 50 ps after the edge, and the
+two minimum delays differ in sign for it:
+
+- An input has a minimum delay of +50 ps, the earliest change that the
+  requester's flops make after the edge.
+- An output has a minimum delay of -50 ps, because the minimum delay of an
+  output is the negative of the hold that the receiver needs. With the
+  uncertainty, an output must not change within 100 ps of the edge at
+  either corner.
+
+The output check is what covers a flop-to-flop path from one unit into
+another, such as the offer flops of a write port stage in the scoreboard
+into a lane's write queue. The receiving unit's input check assumes the
+50 ps that the sending unit's output check guarantees. A path from an input
+straight to an output must take at least 50 ps at the fast corner.
 
 Each unit is timed at its own ports with the block's budgets, the only ones
 that the specification gives. A path that crosses from one unit into another
@@ -76,6 +95,12 @@ name and its netlist given by the make call.
 - Corners ``WC`` (SS, 0.63 V, 100 C) and ``BC`` (FF, 0.77 V, 25 C), with the
   RVT libraries of the platform. Setup and hold are checked at both.
 - 45% core utilization and a placement density of 0.60.
+- The LEF and Liberty views of fakeregfile_32x46 from the platform, read for
+  every unit. The Liberty view has a single corner (218 ps from clock to
+  read data, 50 ps of setup and hold), so it times the macros at both
+  corners. No placement file is given, so the flow's macro placer places
+  them, with a 2 um halo, and the platform's power grid connects them on M4
+  and M5.
 - The platform's barred cells, tracks, power grid and RC rules, unchanged.
 - After the final report, ``syn/pnr/signoff.tcl`` writes the worst setup and
   hold slack of each corner, the signal nets with two or more pins and those
@@ -89,36 +114,50 @@ slack.
 Results
 -------
 
-All figures are from one ``make pnr`` run on the RTL committed with these
-notes, with the config as committed. Slacks are in picoseconds, after
-extraction of the routed layout.
+The figures are from trial runs of ``make pnr-unit``, one unit at a time,
+with the constraints and the config committed with these notes. The lane and
+the cross-lane port ran on the RTL with the bank macros. The scoreboard ran
+on the RTL just before the macros came in, which is the same for that unit.
+They are not yet from one whole ``make pnr``. Slacks are in picoseconds,
+after extraction of the routed layout.
 
 ==================================  ===========  ===========  ===========
 figure                              dvr_chain    dvr_lane     dvr_xlane
 ==================================  ===========  ===========  ===========
-cells after synthesis               63,299       32,745       1,979
-cells after layout                  78,991       48,643       3,218
-signal nets, all routed             84,682       49,031       3,407
+cells after synthesis               63,299       15,684       1,979
+cells after layout                  78,984       25,397       3,344
+signal nets, all routed             84,675       25,897       3,533
 design rule violations              0            0            0
-WC setup slack                      69.4         39.2         390.2
-WC hold slack                       50.0         74.3         41.4
-BC setup slack                      551.5        528.4        705.2
-BC hold slack                       8.9          9.4          9.6
-synthesis time                      131 s        12 s         1 s
-layout time                         1,067 s      174 s        61 s
+WC setup slack                      72.9         45.1         363.4
+WC hold slack                       76.7         48.1         42.1
+BC setup slack                      551.0        542.8        692.1
+BC hold slack                       7.4          6.7          4.3
+synthesis time                      19 s         5 s          1 s
+layout time                         196 s        109 s        44 s
 ==================================  ===========  ===========  ===========
 
-Times are wall-clock times on two cores of a loaded machine. The whole
-``make pnr``, with the check of the units' share (356 of 97,579 cells outside
-the units), took about 27 minutes.
+Times are wall-clock times on three cores of a loaded machine. The check of
+the units' share took 20 s.
 
 Every unit signs off at both corners. Hold is repaired to 10 ps past zero
-(``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``). With no margin the lane
-missed its fast-corner hold by 0.9 ps, and with a margin of 20 ps the
-repair of the cross-lane port stopped at its buffer limit with -19.7 ps. We
-tried 10 ps on the lane and the cross-lane port of the release first
-(+9.0 ps and +8.9 ps at the fast corner) and then ran ``make pnr`` on the
-current RTL with it.
+(``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``) after clock tree synthesis
+and again after global routing, and detailed routing takes a few
+picoseconds of that back. With no margin the lane missed its fast-corner
+hold by 0.9 ps, and with a margin of 20 ps the repair of the cross-lane port
+stopped at its buffer limit with -19.7 ps. Even at 10 ps the first repair
+in the lane and in the cross-lane port stops at that limit, and the second
+one completes it.
+
+The worst fast-corner hold ends are these:
+
+- in the cross-lane port, its data outputs (``m_xl_data``), against the
+  output minimum delay,
+- in the lane, the write data pins of a bank macro,
+- in the scoreboard, a slot register.
+
+The outputs of the scoreboard and the lane meet their hold with 46 ps or
+more at the fast corner, among them the write port stage's data outputs
+(``wr_data``).
 
 The scoreboard has grown to 63,299 cells with the write port stages, half
 again past the limit. It is still laid out whole, for the reason given above.
@@ -136,14 +175,18 @@ may copy or resize them.
 The reference of every unit now holds no x, so no netlist value is taken as
 don't care. The issue check of the scoreboard decodes its ready flags over
 all sixteen values of its index (``dvr_spec``), where it read seven flags by
-a three-bit index before.
+a three-bit index before. The lane's four macros are cells in both netlists
+and are compared at their pins.
+
+The results below are from ``make eq-unit`` on the trial layouts of the
+Results section, on three threads.
 
 =========  ========  ===========
 unit       result    time
 =========  ========  ===========
-dvr_chain  equal     67 s
-dvr_lane   equal     15 s
-dvr_xlane  equal     1 s
+dvr_chain  equal     50 s
+dvr_lane   equal     7 s
+dvr_xlane  equal     2 s
 =========  ========  ===========
 
 Gate-level runs

@@ -139,14 +139,15 @@ module dvr_xlane_chk #(
 
   // REFERENCE ERROR CODE
   // A window with last taken a cycle ago may not yet show in the lookup.
+  // The range is judged on the first byte of the window, because a
+  // fractional register group can be smaller than one element and still
+  // hold index 0.
   function automatic logic [ERR_W-1:0] expected_code(logic inflight, logic xlane, logic released,
                                                      logic [2:0] eew, logic [1:0] emul,
                                                      logic [1:0] frac, logic [VL_W-1:0] index);
-    longint elements;
-    elements = (eew == EEW_1) ? VLEN : ((longint'(VLEN) << emul) >> (3 + frac + eew[1:0]));
     if (!inflight) return ERR_NOTAG;
     if (!xlane) return ERR_OPERAND;
-    if (longint'(index) >= elements) return ERR_RANGE;
+    if (byte_of(eew, index) >= group_bytes(emul, frac)) return ERR_RANGE;
     if (released) return ERR_ORDER;
     return ERR_NONE;
   endfunction

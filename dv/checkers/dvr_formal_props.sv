@@ -1415,6 +1415,7 @@ module dvr_save_props #(
     kill_fault,
     kill_set,
     kill_group,
+    kill_mask,
     save_tag,
     save_row,
     save_group,
@@ -1455,6 +1456,7 @@ module dvr_save_props #(
   input logic kill_fault;
   input logic [NSLOT-1:0] kill_set;
   input logic [GRP_W-1:0] kill_group;
+  input logic [GRP_W-1:0] kill_mask;  // J to the group of its field
   input logic [BANKS*TAG_W-1:0] save_tag;
   input logic [BANKS*ROW_W-1:0] save_row;
   input logic [BANKS*GRP_W-1:0] save_group;
@@ -1550,9 +1552,9 @@ module dvr_save_props #(
   // SPECIFIED STATE
   // Saved from its win to the commit or rollback of its tag, then restoring
   // until its restore is taken. A fault frees the saves of the faulting
-  // tag's groups below the fault group. A save that reads its bank in the
-  // kill cycle restores nothing, because its head is dropped or trimmed in
-  // that cycle and never writes the old bytes.
+  // tag's groups that lie below the fault group inside their field. A save
+  // that reads its bank in the kill cycle restores nothing, because its head
+  // is dropped or trimmed in that cycle and never writes the old bytes.
   logic watch_win;
   logic watch_commit;
   logic watch_kill;
@@ -1574,7 +1576,8 @@ module dvr_save_props #(
 
   assign watch_commit = cmt_valid && cmt_tag == watch_tag;
   assign watch_kill = kill_valid && kill_set[watch_tag];
-  assign watch_freed = kill_fault && kill_tag == watch_tag && watch_group < kill_group;
+  assign watch_freed = kill_fault && kill_tag == watch_tag &&
+      (watch_group & kill_mask) < kill_group;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -48,6 +48,7 @@ module dvr_wrbuf_chk #(
     kill_fault,
     kill_set,
     kill_group,
+    kill_mask,
     kill_be,
     save_req,
     save_grant,
@@ -112,6 +113,7 @@ module dvr_wrbuf_chk #(
   input logic kill_fault;
   input logic [NSLOT-1:0] kill_set;
   input logic [GRP_W-1:0] kill_group;
+  input logic [GRP_W-1:0] kill_mask;  // J to the group of its field
   input logic [LANE_BYTES-1:0] kill_be;
   input logic [BANKS-1:0] save_req;
   input logic [BANKS-1:0] save_grant;
@@ -129,13 +131,16 @@ module dvr_wrbuf_chk #(
   input logic [BANKS*TAG_W-1:0] land_tag_reg;
 
   // A kill drops a tag of kill_set, except the faulting tag's groups up to
-  // kill_group, and a fault trims the faulting tag's kill_group entries
+  // kill_group, and a fault trims the faulting tag's kill_group entries.
+  // Both compare the group inside its field, so a segment destination keeps
+  // the groups below the fault in every field.
   function automatic logic kill_drops(logic [TAG_W-1:0] tag, logic [GRP_W-1:0] group);
-    return kill_valid && kill_set[tag] && !(kill_fault && tag == kill_tag && group <= kill_group);
+    return kill_valid && kill_set[tag] &&
+        !(kill_fault && tag == kill_tag && (group & kill_mask) <= kill_group);
   endfunction
 
   function automatic logic kill_trims(logic [TAG_W-1:0] tag, logic [GRP_W-1:0] group);
-    return kill_valid && kill_fault && tag == kill_tag && group == kill_group;
+    return kill_valid && kill_fault && tag == kill_tag && (group & kill_mask) == kill_group;
   endfunction
 
   // A function body reads its signals unsampled in an assertion, so the

@@ -22,6 +22,7 @@ module dvr_formal_undo #(
     kill_fault,
     kill_set,
     kill_group,
+    kill_mask,
     kill_be,
     save_req,
     save_tag,
@@ -51,6 +52,7 @@ module dvr_formal_undo #(
   input logic kill_fault;
   input logic [NSLOT-1:0] kill_set;
   input logic [GRP_W-1:0] kill_group;
+  input logic [GRP_W-1:0] kill_mask;  // free, so faults of segment destinations are covered
   input logic [LANE_BYTES-1:0] kill_be;
   input logic [BANKS-1:0] save_req;
   input logic [BANKS*TAG_W-1:0] save_tag;
@@ -100,7 +102,7 @@ module dvr_formal_undo #(
       .kill_set(kill_set),
       .kill_group(kill_group),
       .kill_be(kill_be),
-      .kill_mask({GRP_W{1'b1}}),
+      .kill_mask(kill_mask),
       .rb_busy(rb_busy),
       .rb_done(rb_done),
       .drain_busy(drain_busy),

@@ -166,6 +166,7 @@ module dvr_formal_chain #(
   logic kill_fault;
   logic [NSLOT-1:0] kill_set;
   logic [GRP_W-1:0] kill_group;
+  logic [GRP_W-1:0] kill_mask;
   logic [NSRC-1:0] err_valid;
   logic [FREE_W-1:0] tb_free;
   logic [TB_DEPTH-1:0] tb_valid;
@@ -305,7 +306,7 @@ module dvr_formal_chain #(
       .kill_set(kill_set),
       .kill_group(kill_group),
       .kill_be(),
-      .kill_mask(),
+      .kill_mask(kill_mask),
       .reserve_ask(),
       .reserve_take(),
       .reserve_tag(),
@@ -468,15 +469,16 @@ module dvr_formal_chain #(
   function automatic logic killed(input logic [TAG_W-1:0] tag, input logic [GRP_W-1:0] group,
                                   input logic valid, input logic [TAG_W-1:0] ktag,
                                   input logic fault, input logic [NSLOT-1:0] set,
-                                  input logic [GRP_W-1:0] kgroup);
-    killed = valid && set[tag] && !(fault && tag == ktag && group <= kgroup);
+                                  input logic [GRP_W-1:0] kgroup, input logic [GRP_W-1:0] kmask);
+    killed = valid && set[tag] && !(fault && tag == ktag && (group & kmask) <= kgroup);
   endfunction
 
   always @* begin
-    ld_kill = killed(ld_tag, ld_group, kill_valid, kill_tag, kill_fault, kill_set, kill_group);
+    ld_kill = killed(ld_tag, ld_group, kill_valid, kill_tag, kill_fault, kill_set, kill_group,
+                     kill_mask);
     for (int j = 0; j < TB_DEPTH; j++) begin
       tb_drop[j] = killed(tb_tag_q[j*TAG_W+:TAG_W], tb_group_q[j*GRP_W+:GRP_W], kill_valid,
-                          kill_tag, kill_fault, kill_set, kill_group);
+                          kill_tag, kill_fault, kill_set, kill_group, kill_mask);
       tb_eligible[j] = tb_valid_q[j] && tb_clear[j];
       for (int i = 0; i < TB_DEPTH; i++) begin
         if (tb_valid_q[i] && tb_ahead_q[i*TB_DEPTH+j]) begin

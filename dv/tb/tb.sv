@@ -1543,6 +1543,7 @@ module tb #(
   `include "tests_shared.svh"
   `include "tests_cov.svh"
   `include "tests_seg.svh"
+  `include "tests_kill.svh"
 
   // RUN
   initial begin
@@ -1636,6 +1637,7 @@ module tb #(
       "seg_errors": test_seg_errors();
       "random_seg": test_random_seg();
       "random_spec_seg": test_random_spec_seg();
+      "kill_read_refusal": test_kill_read_refusal();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

@@ -1639,6 +1639,7 @@ module tb #(
       "random_spec_seg": test_random_spec_seg();
       "kill_read_refusal": test_kill_read_refusal();
       "xlane_small_group": test_xlane_small_group();
+      "seg_fault_buffer": test_seg_fault_buffer();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

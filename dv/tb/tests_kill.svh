@@ -450,3 +450,96 @@
       fail($sformatf("%0d cross-lane requests refused, expected 2", xl.st_refused));
     xl_close("xlane_small_group");
   endtask
+
+  // SEGMENT FAULT WITH RETURNS IN THE TRANSFER BUFFER
+  // O loads v0 to v3 at LMUL 4 and commits at once, with its upper half
+  // held back. T loads two fields at LMUL 2 into the same registers, so its
+  // field 1 waits in the transfer buffer on WAW behind O. T faults at
+  // element i, and the rest of O comes in during the rollback.
+  task automatic seg_buffer_round(int index);
+    instr_c older;
+    instr_c load;
+    instr_c again;
+    int half;
+    int per_field;
+    int gi;
+    int taken;
+    int held;
+    int still;
+    int fault_at;
+    half = 2 * WPR;
+    per_field = 2 * WPR;
+    gi = index / DBYTES;
+    env.core.hold_commit = 1;
+    env.core.fast = 1;
+    older = mk_load(0, 0, 0, 2, vlmax_of(0, 2));
+    undo_manual(older);
+    load = seg_load(0, 0, 0, 1, vlmax_of(0, 1), 2);
+    undo_manual(load);
+    push(older);
+    push(load);
+    wait_taken(older, "older load issued");
+    env.core.cmt_force = older;
+    wait_taken(load, "segment load issued");
+    for (int g = 0; g < half; g++) env.ld.add(undo_item(older, g, rand_data(), all_en(), 1));
+    for (int g = 0; g < half; g++) wait_closed(older, g, "lower half of the older load");
+    if (!older.committed) undo_stop("the older load is not committed");
+    tick(3);
+
+    // groups below the fault first, in every field
+    for (int g = 0; g <= gi; g++)
+    for (int f = 0; f < 2; f++)
+    env.ld.add(undo_item(load, f * per_field + g, rand_data(), rand_en(), 1));
+    for (int g = 0; g <= gi; g++)
+    for (int f = 0; f < 2; f++) wait_closed(load, f * per_field + g, "segment returns below the fault");
+    for (int f = 0; f < 2; f++)
+    for (int g = gi + 1; g < per_field; g++)
+    env.ld.add(undo_item(load, f * per_field + g, rand_data(), rand_en(), 1));
+
+    // until every return is taken or the buffer takes no more
+    phase = "segment returns";
+    still = 0;
+    taken = load.closed.num();
+    while (taken < 2 * per_field && still < 16) begin
+      tick(1);
+      still = (load.closed.num() == taken) ? still + 1 : 0;
+      taken = load.closed.num();
+    end
+    held = 0;
+    for (int g = 0; g < per_field; g++) if (load.closed.exists(per_field + g)) held++;
+    if (held == 0) undo_stop("no return of field 1 waits in the transfer buffer");
+
+    tick(1);
+    env.core.request_kill(load, 1, index);
+    phase = "segment fault";
+    for (int left = kill_wait_limit; env.core.kill_pending(); left--) begin
+      if (left == 0) undo_stop("segment fault not taken");
+      tick(1);
+    end
+    fault_at = env.core.kill_cycle;
+    tick(2);
+    for (int g = half; g < 4 * WPR; g++) env.ld.add(undo_item(older, g, rand_data(), all_en(), 1));
+    wait_rollback("segment fault");
+    for (int g = half; g < 4 * WPR; g++) wait_closed(older, g, "upper half of the older load");
+    $display(
+        "CHECK seg_fault_buffer %s: fault at element %0d in cycle %0d, %0d of %0d segment returns taken, %0d of field 1 behind the older load, rollback done after %0d cycles",
+        cfg_name, index, fault_at, taken, 2 * per_field, held, env.core.rb_last);
+    undo_finish(older);
+    env.core.hold_commit = 0;
+    check_state("the segment fault");
+
+    // restart, a later load and their commits
+    again = env.core.restart(load, index);
+    again.spec = 1;
+    push(again);
+    push(mk_load(0, 0, 0, 2, vlmax_of(0, 2)));
+    wait_idle("loads after the segment fault");
+    check_state("loads after the segment fault");
+  endtask
+
+  task automatic test_seg_fault_buffer();
+    undo_setup();
+    seg_buffer_round(0);
+    seg_buffer_round(DBYTES / 2);
+    seg_buffer_round(DBYTES + 3);
+  endtask

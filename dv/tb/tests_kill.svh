@@ -40,8 +40,8 @@
     return r;
   endfunction
 
-  // Returns in the cycle two before the one delay cycles after the issue
-  // handshake, so that requests set up now go out in that cycle.
+  // Waits until two cycles before the one delay cycles after the issue
+  // handshake, so that requests set up on return go out in that cycle.
   task automatic wait_issue_plus(instr_c ins, int delay, string what);
     phase = what;
     for (int left = kill_wait_limit; ins.seq < 0; left--) begin

@@ -246,6 +246,7 @@ module dvr_top #(
   wire [NR-1:0] rd_req;
   wire [NR-1:0] rd_drop;
   wire [NR-1:0] rd_late;
+  wire [NR-1:0] rd_kill;
   wire [NR*ERR_W-1:0] rd_err_code;
   wire [NR-1:0] rd_hazard;
   wire [NR*BANK_W-1:0] rd_bank;
@@ -428,6 +429,7 @@ module dvr_top #(
       .rd_req(rd_req),
       .rd_drop(rd_drop),
       .rd_late(rd_late),
+      .rd_kill(rd_kill),
       .rd_err_code(rd_err_code),
       .rd_hazard(rd_hazard),
       .rd_bank(rd_bank),
@@ -638,7 +640,7 @@ module dvr_top #(
   // replaces the response the lanes return.
   reg [RD_LATENCY*NR-1:0] late_valid_reg;
   reg [RD_LATENCY*NR*ERR_W-1:0] late_code_reg;
-  wire [NR-1:0] late_take = rd_grant & rd_late;
+  wire [NR-1:0] late_take = rd_grant & rd_late & ~rd_kill;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -652,18 +654,36 @@ module dvr_top #(
   wire [NR-1:0] late_valid = late_valid_reg[(RD_LATENCY-1)*NR+:NR];
   wire [NR*ERR_W-1:0] late_code = late_code_reg[(RD_LATENCY-1)*NR*ERR_W+:NR*ERR_W];
 
+  // KILLED READ REFUSALS
+  // A read refused at once in the cycle its tag is killed goes without a
+  // report, but the lanes still return their refusal, so it is masked at the
+  // response. The kill enters only flop inputs here and in late_take, which
+  // keeps it off the grant and the read ready.
+  reg [RD_LATENCY*NR-1:0] quiet_reg;
+  wire [NR-1:0] quiet_take = rd_grant & rd_drop & rd_kill;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_reg <= {RD_LATENCY * NR{1'b0}};
+    end else begin
+      quiet_reg <= {quiet_reg[(RD_LATENCY-1)*NR-1:0], quiet_take};
+    end
+  end
+
+  wire [NR-1:0] quiet = quiet_reg[(RD_LATENCY-1)*NR+:NR];
+
   // RESPONSES
   genvar r;
   generate
     for (r = 0; r < NR; r = r + 1) begin : g_resp
       assign m_rd_data[r*DLEN+:DLEN] = {DLEN{~late_valid[r]}} & resp_data[r*DLEN+:DLEN];
       assign m_rd_err_code[r*ERR_W+:ERR_W] = late_valid[r] ? late_code[r*ERR_W+:ERR_W] :
-          resp_err_code[r*ERR_W+:ERR_W];
+          {ERR_W{~quiet[r]}} & resp_err_code[r*ERR_W+:ERR_W];
     end
   endgenerate
 
   assign m_rd_valid = resp_valid;
-  assign m_rd_err = resp_err | late_valid;
+  assign m_rd_err = (resp_err & ~quiet) | late_valid;
   assign m_ld_tag_ready = ld_tag_ready;
 
   // PERFORMANCE EVENTS

@@ -860,6 +860,7 @@ module dvr_formal_props #(
     rd_req,
     rd_drop,
     rd_late,
+    rd_kill,
     wr_req,
     wr_accept,
     wr_be,
@@ -924,6 +925,7 @@ module dvr_formal_props #(
   input logic [NR-1:0] rd_req;
   input logic [NR-1:0] rd_drop;
   input logic [NR-1:0] rd_late;  // arbitrated, then refused
+  input logic [NR-1:0] rd_kill;  // tag freed by the kill of this cycle
   input logic [NW-1:0] wr_req;
   input logic [NW-1:0] wr_accept;
   input logic [NW*DBYTES-1:0] wr_be;
@@ -1274,7 +1276,8 @@ module dvr_formal_props #(
       grant_d1_q <= s_rd_ready;
       grant_d2_q <= grant_d1_q;
       grant_d3_q <= grant_d2_q;
-      drop_d1_q  <= (rd_drop | rd_late) & s_rd_ready;
+      // A refusal in its tag's kill cycle comes back without a report
+      drop_d1_q  <= (rd_drop | rd_late) & ~rd_kill & s_rd_ready;
       drop_d2_q  <= drop_d1_q;
       drop_d3_q  <= drop_d2_q;
       for (int p = 0; p < NR; p++) begin

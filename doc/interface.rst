@@ -627,8 +627,12 @@ instruction is issued cannot name it.
 The slot frees when its instruction is committed and complete: every
 destination body group closed, every operand read to the end, every
 cross-lane operand released, and no write of it left in a port stage, the
-transfer buffer or the write queues. An instruction with only empty bodies is complete at
-issue. A freed slot can be issued the next cycle.
+transfer buffer or the write queues. An instruction with only empty bodies
+and no cross-lane operand is complete at issue. A cross-lane operand is held
+until its request with ``s_xl_last`` or a kill even when the body is empty,
+because a window is not bounded by the body, so an execution unit sends at
+least one request with ``s_xl_last`` for every cross-lane operand that it
+declares. A freed slot can be issued the next cycle.
 
 Kill and fault
 ~~~~~~~~~~~~~~

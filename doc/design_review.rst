@@ -104,8 +104,10 @@ First review
        262,144 flops.
      - medium
      - The RAM wrapper uses a register-file macro where a stock shape fits
-       (64 wide, 64 or 128 deep, or 128 stacked).
-     - ``unit/ram/ram64``, ``unit/ram/ram256``, ``tb/random/wide/1``
+       (64 wide, 64 or 128 deep, or 128 stacked), and a pair of 32 x 46
+       macros side by side for a 32 x 64 array, as in the large build.
+     - ``unit/ram/ram32``, ``unit/ram/ram64``, ``unit/ram/ram256``,
+       ``tb/random/wide/1``, ``tb/random/large/1``
 
 Second review
 -------------

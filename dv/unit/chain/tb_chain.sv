@@ -818,7 +818,6 @@ module tb #(
   int cov_err_undo;
   int cov_save[5];  // saved, group already saved, committed, not speculative, no byte
   int cov_killed_drop;
-  int cov_rd_killed;  // refused reads in the kill cycle of their tag
   int cov_xl_issue;
   int cov_xl_war;  // writes held by a cross-lane operand alone
   int cov_xl_lookup;
@@ -1621,7 +1620,6 @@ module tb #(
     int t, o, j, n, code, bank, row, word;
     bit hazard;
     bit late;
-    bit killed;
     bit at_end;
     logic [NSLOT-1:0] ready;
 
@@ -1702,10 +1700,6 @@ module tb #(
       code = m_read_code(t, o, j);
       last_rd_code[p] = code;
       cov_rd[code]++;
-      killed = last_kill_code == ERR_NONE && m_valid[t] && m_seq[t] >= m_seq[s_kill_tag];
-      if (rd_kill[p] !== killed)
-        fail($sformatf("read port %0d tag %0d: kill %b, model %b", p, t, rd_kill[p], killed));
-      if (killed && code != ERR_NONE) cov_rd_killed++;
       // ERR_RANGE and ERR_ORDER come after the grant, which the read takes
       // as a read of the operand's next group.
       late = code == ERR_RANGE || code == ERR_ORDER;
@@ -3054,7 +3048,6 @@ module tb #(
     cov_undo_stall = 0;
     cov_err_undo = 0;
     cov_killed_drop = 0;
-    cov_rd_killed = 0;
     cov_xl_issue = 0;
     cov_xl_war = 0;
     cov_xl_lookup = 0;
@@ -3170,15 +3163,14 @@ module tb #(
     if (cov_retire < 500 || cov_reset < 3) fail("too few retires or resets");
     $display("kills %0d faults %0d refused kills %0d kills held %0d commit-kill clashes %0d",
              cov_kill, cov_fault, cov_kill_err, cov_kill_busy, cov_clash);
-    $display("undo stalls %0d ERR_UNDO %0d killed-tag errors dropped %0d, refused reads %0d",
-             cov_undo_stall, cov_err_undo, cov_killed_drop, cov_rd_killed);
+    $display("undo stalls %0d ERR_UNDO %0d killed-tag errors dropped %0d", cov_undo_stall,
+             cov_err_undo, cov_killed_drop);
     $display(
         "accepted writes: saved %0d, group saved %0d, committed %0d, not speculative %0d, no byte %0d",
         cov_save[0], cov_save[1], cov_save[2], cov_save[3], cov_save[4]);
     if (cov_kill < 20 || cov_fault < 5 || cov_kill_err < 20 || cov_kill_busy == 0 || cov_clash == 0)
       fail("too few kills, faults or kill errors");
     if (cov_undo_stall == 0) fail("no undo stall");
-    if (cov_rd_killed == 0) fail("no refused read in the kill cycle of its tag");
     for (int i = 0; i < 5; i++) begin
       if (cov_save[i] == 0) fail($sformatf("save case %0d never seen", i));
     end

@@ -108,11 +108,13 @@ data in place of the lanes' response. Such a read counts as a grant
 conflict or a hazard stall like any other, but ``m_perf_rd_grant`` leaves
 it out.
 
-A read of a tag that the kill of the same cycle frees (``rd_kill``) is
-granted as usual and dropped without an error report. The top keeps a late
-refusal of it out of the pipeline and masks the lanes' refusal of a dropped
-one at the response, with flops of its own. The kill thus reaches only flop
-inputs and stays off the grant, which is one of the worst paths of the block.
+A read of a tag that the kill of the same cycle frees is granted as usual
+and dropped without an error report. The top registers each port's tag
+beside the refusal and checks it against the registered kill set
+(``kill_set``) a cycle after the grant. A late refusal of a killed tag then
+leaves the pipeline, and the lanes' refusal of a read dropped at once is
+masked at the response by a pipeline of its own. The kill thus stays off
+the read request paths, which are among the worst of the block.
 
 ``dvr_ready`` computes that flop a cycle ahead for every operand, twice: for
 the current group, used when the operand is not granted, and for the group
@@ -947,7 +949,6 @@ rd_req                out   NR                 valid, tag and operand known,
 rd_drop               out   NR                 ERR_NOTAG or ERR_OPERAND
 rd_late               out   NR                 ERR_RANGE or ERR_ORDER, refused
                                                once granted
-rd_kill               out   NR                 tag in this cycle's kill set
 rd_err_code           out   NR x 4             code for rd_drop or rd_late
 rd_hazard             out   NR                 valid, no error, RAW not clear
 rd_bank               out   NR x BANK_W        bank of the operand's next group

@@ -53,7 +53,6 @@ module dvr_chain #(
     rd_req,
     rd_drop,
     rd_late,
-    rd_kill,
     rd_err_code,
     rd_hazard,
     rd_bank,
@@ -212,7 +211,6 @@ module dvr_chain #(
   output [NR-1:0] rd_req;
   output [NR-1:0] rd_drop;  // refused at once, without a bank
   output [NR-1:0] rd_late;  // arbitrated, then refused
-  output [NR-1:0] rd_kill;  // tag freed by the kill of this cycle
   output [NR*ERR_W-1:0] rd_err_code;
   output [NR-1:0] rd_hazard;
   output [NR*BANK_W-1:0] rd_bank;
@@ -528,7 +526,6 @@ module dvr_chain #(
       assign rd_hazard[gp] = lookup & known & ~op_go[op];
       assign rd_drop[gp] = lookup & ~known;
       assign rd_late[gp] = lookup & known & (late_code != ERR_NONE);
-      assign rd_kill[gp] = kill_free[tag];
       assign rd_err_code[gp*ERR_W+:ERR_W] = rd_drop[gp] ? code : rd_late[gp] ? late_code : ERR_NONE;
       assign rd_bank[gp*BANK_W+:BANK_W] = op_bank_reg[op*BANK_W+:BANK_W];
       assign rd_row[gp*ROW_W+:ROW_W] = op_row_reg[op*ROW_W+:ROW_W];

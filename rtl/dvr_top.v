@@ -246,7 +246,6 @@ module dvr_top #(
   wire [NR-1:0] rd_req;
   wire [NR-1:0] rd_drop;
   wire [NR-1:0] rd_late;
-  wire [NR-1:0] rd_kill;
   wire [NR*ERR_W-1:0] rd_err_code;
   wire [NR-1:0] rd_hazard;
   wire [NR*BANK_W-1:0] rd_bank;
@@ -429,7 +428,6 @@ module dvr_top #(
       .rd_req(rd_req),
       .rd_drop(rd_drop),
       .rd_late(rd_late),
-      .rd_kill(rd_kill),
       .rd_err_code(rd_err_code),
       .rd_hazard(rd_hazard),
       .rd_bank(rd_bank),
@@ -638,38 +636,43 @@ module dvr_top #(
   // A read with a wrong group is arbitrated as a read of its operand's next
   // group, so its refusal follows the grant down a pipeline of its own and
   // replaces the response the lanes return.
+  //
+  // A read refused in the cycle its tag is killed goes without a report. The
+  // pipelines check the tag against the registered kill set one stage after
+  // the grant, which keeps the kill off the read request paths. A read
+  // refused at once (rd_drop) still gets the lanes' refusal, so it is masked
+  // at the response.
   reg [RD_LATENCY*NR-1:0] late_valid_reg;
   reg [RD_LATENCY*NR*ERR_W-1:0] late_code_reg;
-  wire [NR-1:0] late_take = rd_grant & rd_late & ~rd_kill;
+  reg [RD_LATENCY*NR-1:0] quiet_reg;
+  reg [NR*TAG_W-1:0] late_tag_reg;
+  wire [NR-1:0] late_take = rd_grant & rd_late;
+  wire [NR-1:0] drop_take = rd_grant & rd_drop;
+  reg [NR-1:0] late_killed;
+
+  always @* begin : c_late_killed
+    integer port;
+    for (port = 0; port < NR; port = port + 1) begin
+      late_killed[port] = kill_set[late_tag_reg[port*TAG_W+:TAG_W]];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       late_valid_reg <= {RD_LATENCY * NR{1'b0}};
+      quiet_reg <= {RD_LATENCY * NR{1'b0}};
     end else begin
-      late_valid_reg <= {late_valid_reg[(RD_LATENCY-1)*NR-1:0], late_take};
+      late_valid_reg <= {
+        late_valid_reg[(RD_LATENCY-1)*NR-1:NR], late_valid_reg[NR-1:0] & ~late_killed, late_take
+      };
+      quiet_reg <= {quiet_reg[(RD_LATENCY-1)*NR-1:NR], quiet_reg[NR-1:0] & late_killed, drop_take};
     end
     late_code_reg <= {late_code_reg[(RD_LATENCY-1)*NR*ERR_W-1:0], rd_err_code};
+    late_tag_reg  <= s_rd_tag;
   end
 
   wire [NR-1:0] late_valid = late_valid_reg[(RD_LATENCY-1)*NR+:NR];
   wire [NR*ERR_W-1:0] late_code = late_code_reg[(RD_LATENCY-1)*NR*ERR_W+:NR*ERR_W];
-
-  // KILLED READ REFUSALS
-  // A read refused at once in the cycle its tag is killed goes without a
-  // report, but the lanes still return their refusal, so it is masked at the
-  // response. The kill enters only flop inputs here and in late_take, which
-  // keeps it off the grant and the read ready.
-  reg [RD_LATENCY*NR-1:0] quiet_reg;
-  wire [NR-1:0] quiet_take = rd_grant & rd_drop & rd_kill;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      quiet_reg <= {RD_LATENCY * NR{1'b0}};
-    end else begin
-      quiet_reg <= {quiet_reg[(RD_LATENCY-1)*NR-1:0], quiet_take};
-    end
-  end
-
   wire [NR-1:0] quiet = quiet_reg[(RD_LATENCY-1)*NR+:NR];
 
   // RESPONSES

@@ -860,7 +860,6 @@ module dvr_formal_props #(
     rd_req,
     rd_drop,
     rd_late,
-    rd_kill,
     wr_req,
     wr_accept,
     wr_be,
@@ -925,7 +924,6 @@ module dvr_formal_props #(
   input logic [NR-1:0] rd_req;
   input logic [NR-1:0] rd_drop;
   input logic [NR-1:0] rd_late;  // arbitrated, then refused
-  input logic [NR-1:0] rd_kill;  // tag freed by the kill of this cycle
   input logic [NW-1:0] wr_req;
   input logic [NW-1:0] wr_accept;
   input logic [NW*DBYTES-1:0] wr_be;
@@ -1212,6 +1210,13 @@ module dvr_formal_props #(
   logic [NR-1:0] drop_d1_q;
   logic [NR-1:0] drop_d2_q;
   logic [NR-1:0] drop_d3_q;
+  logic [NR*TAG_W-1:0] rd_tag_d1_q;
+  logic [NR-1:0] tag_killed_d1;  // a refusal in its tag's kill cycle comes back without a report
+
+  always_comb begin
+    for (int p = 0; p < NR; p++) tag_killed_d1[p] = kill_set[rd_tag_d1_q[p*TAG_W+:TAG_W]];
+  end
+
   logic [NR*WAIT_W-1:0] wait_q;
   logic [NR-1:0] rd_waiting;
 
@@ -1276,9 +1281,9 @@ module dvr_formal_props #(
       grant_d1_q <= s_rd_ready;
       grant_d2_q <= grant_d1_q;
       grant_d3_q <= grant_d2_q;
-      // A refusal in its tag's kill cycle comes back without a report
-      drop_d1_q  <= (rd_drop | rd_late) & ~rd_kill & s_rd_ready;
-      drop_d2_q  <= drop_d1_q;
+      drop_d1_q  <= (rd_drop | rd_late) & s_rd_ready;
+      rd_tag_d1_q <= s_rd_tag;
+      drop_d2_q  <= drop_d1_q & ~tag_killed_d1;
       drop_d3_q  <= drop_d2_q;
       for (int p = 0; p < NR; p++) begin
         if (!rd_waiting[p]) begin

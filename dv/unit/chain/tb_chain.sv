@@ -61,7 +61,6 @@ module tb #(
   logic [NR-1:0] rd_req;
   logic [NR-1:0] rd_drop;
   logic [NR-1:0] rd_late;
-  logic [NR-1:0] rd_kill;
   logic [NR*ERR_W-1:0] rd_err_code;
   logic [NR-1:0] rd_hazard;
   logic [NR*BANK_W-1:0] rd_bank;

@@ -754,7 +754,7 @@ static void fill_operand(const dvr_core *model, dvr_operand *operand,
       field_groups_of(model, fields, emul_log_of(request, code, elem0));
   operand->step = 0;
   operand->span_bytes = span_of(model, request, code, elem0);
-  operand->released = xlane && body_empty(operand->first, operand->last);
+  operand->released = 0;
 }
 
 static int fill_destination(const dvr_core *model, dvr_destination *dest,

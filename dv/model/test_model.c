@@ -1562,14 +1562,106 @@ static void test_xlane(void) {
   tag = issue(model, &request);
   expect_window(model, tag, 1, 3, 7, 3, 8, __LINE__);
   CHECK_CODE(dvr_core_xlane(model, tag, 1, 8, 0, data, flags), DVR_ERR_RANGE);
+  CHECK(dvr_core_errors(model) == 0, "unexpected ordering errors");
+  dvr_core_free(model);
+}
 
-  /* an empty cross-lane operand is released at issue */
+/* EMPTY CROSS-LANE BODIES */
+
+/* A window is not bounded by the body, so a cross-lane operand is held
+   until its request with last even when vl is 0. */
+static void test_xlane_empty(void) {
+  dvr_core *model = make(&config_small);
+  dvr_issue_request request;
+  uint8_t data[DVR_MAX_DBYTES];
+  uint8_t flags[DVR_MAX_DBYTES];
+  int writer;
+  int reader;
+  int younger;
+  int byte;
+
+  seed(model, 7, 0);
+
+  /* EEW 64 at EMUL 1/8, a group of 4 bytes */
+  request = plain(model, 3, 5, 0);
+  add_source(&request, 1, 7, 3);
+  request.src_xlane = 2;
+  reader = issue(model, &request);
+  expect_window(model, reader, 1, 0, 7, 0, 4, __LINE__);
+  CHECK_CODE(dvr_core_xlane(model, reader, 1, 1, 0, data, flags),
+             DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_commit(model, reader), 0);
+  CHECK(dvr_core_in_flight(model) == 1,
+        "empty cross-lane operand retired before its last request");
+  CHECK_CODE(dvr_core_xlane(model, reader, 1, 0, 1, data, flags), 0);
+  CHECK(dvr_core_in_flight(model) == 0,
+        "empty cross-lane operand not retired after its last request");
+
+  /* EEW 8 at EMUL 1, every window up to the last byte */
   request = plain(model, 0, 0, 0);
   add_source(&request, 2, 7, 0);
   request.src_xlane = 4;
-  tag = issue(model, &request);
-  CHECK_CODE(dvr_core_xlane(model, tag, 2, 0, 1, data, flags), DVR_ERR_ORDER);
-  CHECK(dvr_core_errors(model) == 0, "unexpected ordering errors");
+  reader = issue(model, &request);
+  expect_window(model, reader, 2, 0, 7, 0, 32, __LINE__);
+  expect_window(model, reader, 2, 20, 7, 20, 32, __LINE__);
+  expect_window(model, reader, 2, 31, 7, 31, 32, __LINE__);
+  CHECK_CODE(dvr_core_xlane(model, reader, 2, 32, 0, data, flags),
+             DVR_ERR_RANGE);
+  CHECK_CODE(dvr_core_xlane(model, reader, 2, 16, 1, data, flags), 0);
+  CHECK_CODE(dvr_core_xlane(model, reader, 2, 0, 0, data, flags),
+             DVR_ERR_ORDER);
+  CHECK_CODE(dvr_core_commit(model, reader), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "released reader not retired");
+
+  /* RAW on an older writer, WAR on a younger one */
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 7, 0);
+  writer = issue(model, &request);
+  CHECK_CODE(write_fill(model, writer, 1, 0x40, 1, 0), 0);
+  request = plain(model, 0, 0, 0);
+  add_source(&request, 2, 7, 0);
+  request.src_xlane = 4;
+  reader = issue(model, &request);
+  CHECK_CODE(dvr_core_xlane(model, reader, 2, 16, 0, data, flags), 0);
+  for (byte = 0; byte < 16; byte++) {
+    CHECK(data[byte] == 0x40 + byte, "window byte %d is %02x", byte,
+          data[byte]);
+  }
+  CHECK(dvr_core_errors(model) == 0, "closed group flagged");
+  CHECK_CODE(dvr_core_xlane(model, reader, 2, 4, 0, data, flags), 0);
+  CHECK(dvr_core_errors(model) == 1, "RAW of an empty body not flagged");
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 7, 0);
+  younger = issue(model, &request);
+  CHECK_CODE(write_fill(model, younger, 1, 0x80, 1, 0), 0);
+  CHECK(dvr_core_errors(model) == 2, "WAR of an empty body not flagged");
+  CHECK_CODE(write_fill(model, writer, 0, 0x50, 1, 0), 0);
+  CHECK_CODE(dvr_core_xlane(model, reader, 2, 4, 1, data, flags), 0);
+  CHECK(data[0] == 0x54 && data[12] == 0x40,
+        "window bytes 0 and 12 are %02x and %02x after the closing write",
+        data[0], data[12]);
+  CHECK_CODE(write_fill(model, younger, 0, 0x90, 1, 0), 0);
+  CHECK(dvr_core_errors(model) == 2, "write after the release flagged");
+  CHECK_CODE(dvr_core_commit(model, writer), 0);
+  CHECK_CODE(dvr_core_commit(model, reader), 0);
+  CHECK_CODE(dvr_core_commit(model, younger), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "RAW and WAR tags left in flight");
+
+  /* a kill releases the operand */
+  request = plain(model, 0, 0, 0);
+  add_source(&request, 2, 7, 0);
+  request.src_xlane = 4;
+  reader = issue(model, &request);
+  CHECK_CODE(dvr_core_xlane(model, reader, 2, 4, 0, data, flags), 0);
+  CHECK_CODE(dvr_core_kill(model, reader, 0, 0), 0);
+  CHECK(dvr_core_in_flight(model) == 0, "killed reader left in flight");
+  CHECK_CODE(dvr_core_xlane(model, reader, 2, 0, 1, data, flags),
+             DVR_ERR_NOTAG);
+  request = plain(model, 0, 0, 32);
+  add_dest(&request, 7, 0);
+  writer = issue(model, &request);
+  CHECK_CODE(write_fill(model, writer, 0, 0x60, 1, 0), 0);
+  CHECK(dvr_core_errors(model) == 2, "write after the kill flagged");
   dvr_core_free(model);
 }
 
@@ -2021,6 +2113,7 @@ int main(void) {
   test_reset();
   test_stage();
   test_xlane();
+  test_xlane_empty();
   test_window();
   test_segments();
   test_load_flag();

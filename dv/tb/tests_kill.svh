@@ -1,7 +1,8 @@
   // KILL CYCLE, SMALL GROUP AND BUFFERED FAULT TESTS
 
   int kill_wait_limit = 3000;
-  longint hand_bytes;  // window bytes compared outside the cross-lane agent
+  longint small_bytes;  // window bytes compared with the register
+  int small_windows;
 
   // HELPERS
   // speculative reader of vs1 at SEW 8 and LMUL 1, vs2 and the mask left
@@ -244,115 +245,64 @@
     end
   endtask
 
-  class hand_window_c;
-    int index;
-    bit last;
-    int offered = -1;
-    int taken = -1;
-    bit valid;
-    bit err;
-    int code;
-    data_t data;
-  endclass
-
-  // WINDOWS OF AN EMPTY BODY
-  // The reference model releases a cross-lane operand with an empty body at
-  // issue and refuses its windows, while the block answers them until the
-  // request with last. These requests are therefore driven past the agent,
-  // which would ask the model, and their windows are compared with the
-  // register afterwards. The agent is told of each response so that it
-  // does not count it as unrequested.
-  task automatic window_by_hand(instr_c ins, hand_window_c w, string what);
-    xl_req_c r;
-    phase = what;
-    if (!xl.idle()) xl_stop($sformatf("%s: cross-lane agent busy", what));
-
-    // after the agent's own drive at the falling edge
-    if (clk) @(negedge clk);
-    #1;
-    for (int left = kill_wait_limit; w.taken < 0; left--) begin
-      if (left == 0) xl_stop($sformatf("%s: window at index %0d not taken", what, w.index));
-      if (w.offered >= 0 && now + 1 >= w.offered) begin
-        if (!s_xl_valid) xl_stop($sformatf("%s: request not on the port", what));
-        if (s_xl_ready) begin
-          w.taken = now + 1;
-          break;
-        end
-      end
-      if (w.offered < 0) w.offered = now + 2;
-      xl.d_valid = 1;
-      xl.d_tag = ins.tag;
-      xl.d_opnd = 0;
-      xl.d_index = w.index;
-      xl.d_last = w.last;
-      @(negedge clk);
-      #1;
-    end
-    r = new;
-    r.ins = ins;
-    r.tag = ins.tag;
-    r.index = w.index;
-    r.last = w.last;
-    r.due = w.taken + xl.latency;
-    r.ignore = 1;
-    xl.pend.push_back(r);
-    while (now + 1 < r.due) tick(1);
-    #1;
-    w.valid = m_xl_valid;
-    w.err = m_xl_err;
-    w.code = int'(m_xl_err_code);
-    w.data = '0;
-    w.data[DLEN-1:0] = m_xl_data;
-    tick(1);
-  endtask
-
-  // the window at w.index of register reg_num against its value now
-  function automatic void hand_window_check(hand_window_c w, int reg_num, int ebytes, int span,
-                                            string what);
+  // The window of a taken request against the register as the model holds
+  // it now, bytes past the group zero.
+  function automatic void small_window_check(xl_req_c r, int reg_num, int ebytes, int span,
+                                             string what);
     data_t value;
     mask_t known;
     int shift;
     int bad;
     int first;
-    if (!w.valid || w.err) begin
-      fail($sformatf("%s: window at index %0d answered valid %0d err %0d code %0d", what,
-                     w.index, w.valid, w.err, w.code));
+    int unknown;
+    unknown = 0;
+    for (int k = 0; k < DBYTES; k++) if (!r.exp_known[k]) unknown++;
+    if (!r.answered || r.err != 0 || unknown != 0) begin
+      fail($sformatf("%s: window at index %0d answered %0d, code %0d, %0d bytes unknown to the model",
+                     what, r.index, r.answered, r.err, unknown));
       return;
     end
     dvr_model_peek(reg_num, 0, value, known);
-    shift = w.index * ebytes;
+    shift = r.index * ebytes;
     bad = 0;
     first = -1;
     for (int k = 0; k < DBYTES; k++) begin
       if (shift + k < span) begin
         if (!known[shift+k]) fail($sformatf("%s: byte %0d of v%0d unknown to the model", what,
                                             shift + k, reg_num));
-        if (w.data[k*8+:8] == value[(shift+k)*8+:8]) continue;
-      end else if (w.data[k*8+:8] == 0) begin
+        if (r.seen_data[k*8+:8] == value[(shift+k)*8+:8]) continue;
+      end else if (r.seen_data[k*8+:8] == 0) begin
         continue;
       end
       bad++;
       if (first < 0) first = k;
     end
-    hand_bytes += DBYTES;
+    small_bytes += DBYTES;
+    small_windows++;
     if (bad != 0)
       fail($sformatf(
            "%s: window at index %0d of v%0d, a group of %0d bytes: %0d bytes wrong, first byte %0d seen %02h",
            what,
-           w.index,
+           r.index,
            reg_num,
            span,
            bad,
            first,
-           w.data[first*8+:8]
+           r.seen_data[first*8+:8]
            ));
+  endfunction
+
+  // requests taken since the count given, refused ones left out
+  function automatic void small_windows_since(int count, ref xl_req_c list[$]);
+    list.delete();
+    for (int k = count; k < xl.taken.size(); k++)
+      if (xl.taken[k].err == 0) list.push_back(xl.taken[k]);
   endfunction
 
   task automatic test_xlane_small_group();
     instr_c ins;
     instr_c writer;
-    hand_window_c w;
-    hand_window_c list[$];
+    xl_req_c list[$];
     data_t none[int];
     int sew;
     int ebytes;
@@ -360,6 +310,8 @@
     int past;
     int vlmax;
     int windows;
+    int count;
+    int expected;
     init_regs();
     env.set_idle(0, 0, 0);
     env.core.hold_commit = 1;
@@ -371,59 +323,60 @@
     // index 0 with last, two cycles after the issue
     ins = small_group_reader(5, sew, 0);
     issue_for_window(ins, "window two cycles after the issue");
-    w = new;
-    w.index = 0;
-    w.last = 1;
-    window_by_hand(ins, w, "window two cycles after the issue");
-    hand_window_check(w, 5, ebytes, span, "window two cycles after the issue");
-    if (w.offered != ins.issue_cycle + 2 || w.taken != w.offered)
+    count = xl.taken.size();
+    xl.push(ins, 0, 0, 1);
+    xl_wait("window two cycles after the issue");
+    small_windows_since(count, list);
+    if (list.size() != 1)
+      xl_stop($sformatf("window two cycles after the issue: %0d windows taken, expected 1", list.size()));
+    small_window_check(list[0], 5, ebytes, span, "window two cycles after the issue");
+    if (list[0].offered_at != ins.issue_cycle + 2 || list[0].ready_at != list[0].offered_at)
       fail($sformatf(
            "window of a reader issued in cycle %0d offered in cycle %0d and taken in cycle %0d",
            ins.issue_cycle,
-           w.offered,
-           w.taken
+           list[0].offered_at,
+           list[0].ready_at
            ));
     xl_finish(ins);
 
     // the first index past the group, then every index inside it
     ins = small_group_reader(9, sew, 0);
     issue_for_window(ins, "indices past and inside the group");
+    count = xl.taken.size();
     xl.push_raw(ins.tag, 0, past, 0, ERR_RANGE);
-    xl_wait("index past the group");
-    list.delete();
-    for (int i = 0; i < past; i++) begin
-      w = new;
-      w.index = i;
-      w.last = i == past - 1;
-      window_by_hand(ins, w, "indices inside the group");
-      list.push_back(w);
-    end
-    foreach (list[k]) hand_window_check(list[k], 9, ebytes, span, "indices inside the group");
+    for (int i = 0; i < past; i++) xl.push(ins, 0, i, i == past - 1);
+    xl_wait("indices past and inside the group");
+    small_windows_since(count, list);
+    if (list.size() != past)
+      fail($sformatf("indices inside the group: %0d windows taken, expected %0d", list.size(),
+                     past));
+    foreach (list[k]) small_window_check(list[k], 9, ebytes, span, "indices inside the group");
     xl_finish(ins);
+    expected = past + 2;
 
     // behind an older writer of the whole register
     writer = xl_writer(13, 0, 0);
     xl_issue(writer);
     ins = small_group_reader(13, sew, 0);
     issue_for_window(ins, "window behind a writer");
-    w = new;
-    w.index = 0;
-    w.last = 1;
-    fork
-      window_by_hand(ins, w, "window behind a writer");
-      xl_write_dest(writer, none, "writer of the register");
-    join
+    count = xl.taken.size();
+    xl.push(ins, 0, 0, 1);
+    xl_write_dest(writer, none, "writer of the register");
+    xl_wait("window behind a writer");
+    small_windows_since(count, list);
+    if (list.size() != 1)
+      xl_stop($sformatf("window behind a writer: %0d windows taken, expected 1", list.size()));
     xl_finish(writer);
     xl_finish(ins);
     env.core.hold_commit = 0;
     wait_idle("window behind a writer");
-    if (w.taken < writer.closed[0] + 2)
+    if (list[0].ready_at < writer.closed[0] + 2)
       fail($sformatf(
            "far window behind a writer taken in cycle %0d, the closing write entered its queue in %0d",
-           w.taken,
+           list[0].ready_at,
            writer.closed[0]
            ));
-    hand_window_check(w, 13, ebytes, span, "window behind a writer");
+    small_window_check(list[0], 13, ebytes, span, "window behind a writer");
 
     // a body of VLMAX elements, checked by the model
     env.core.hold_commit = 1;
@@ -444,8 +397,11 @@
     wait_idle("small register groups");
     windows = xl.st_windows;
     $display(
-        "CHECK xlane_small_group %s: group of %0d bytes at LMUL 1/8, %0d windows by hand with %0d bytes compared, %0d windows and %0d bytes checked by the model, %0d refused",
-        cfg_name, span, 2 + list.size(), hand_bytes, windows, xl.st_bytes, xl.st_refused);
+        "CHECK xlane_small_group %s: group of %0d bytes at LMUL 1/8, %0d windows of an empty body with %0d bytes compared to the register, %0d windows and %0d bytes checked by the model, %0d refused",
+        cfg_name, span, small_windows, small_bytes, windows, xl.st_bytes, xl.st_refused);
+    if (small_windows != expected)
+      fail($sformatf("%0d windows of an empty body compared, expected %0d", small_windows,
+                     expected));
     if (xl.st_refused != 2)
       fail($sformatf("%0d cross-lane requests refused, expected 2", xl.st_refused));
     xl_close("xlane_small_group");

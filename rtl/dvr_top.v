@@ -637,17 +637,16 @@ module dvr_top #(
   // group, so its refusal follows the grant down a pipeline of its own and
   // replaces the response the lanes return.
   //
-  // A read refused in the cycle its tag is killed goes without a report. The
-  // pipelines check the tag against the registered kill set one stage after
-  // the grant, which keeps the kill off the read request paths. A read
-  // refused at once (rd_drop) still gets the lanes' refusal, so it is masked
-  // at the response.
+  // A read refused in the cycle its tag is killed goes without a report. Each
+  // port's tag is checked against the registered kill set a cycle after the
+  // grant, and the result masks the late refusal and, at the response, the
+  // lanes' refusal of a read dropped at once. The kill thus adds no load to
+  // the grant and the read lookup, which end at the read ready.
   reg [RD_LATENCY*NR-1:0] late_valid_reg;
   reg [RD_LATENCY*NR*ERR_W-1:0] late_code_reg;
-  reg [RD_LATENCY*NR-1:0] quiet_reg;
   reg [NR*TAG_W-1:0] late_tag_reg;
+  reg [(RD_LATENCY-1)*NR-1:0] killed_reg;
   wire [NR-1:0] late_take = rd_grant & rd_late;
-  wire [NR-1:0] drop_take = rd_grant & rd_drop;
   reg [NR-1:0] late_killed;
 
   always @* begin : c_late_killed
@@ -660,12 +659,12 @@ module dvr_top #(
   always @(posedge clk) begin
     if (!rst_n) begin
       late_valid_reg <= {RD_LATENCY * NR{1'b0}};
-      quiet_reg <= {RD_LATENCY * NR{1'b0}};
+      killed_reg <= {(RD_LATENCY - 1) * NR{1'b0}};
     end else begin
       late_valid_reg <= {
         late_valid_reg[(RD_LATENCY-1)*NR-1:NR], late_valid_reg[NR-1:0] & ~late_killed, late_take
       };
-      quiet_reg <= {quiet_reg[(RD_LATENCY-1)*NR-1:NR], quiet_reg[NR-1:0] & late_killed, drop_take};
+      killed_reg <= {killed_reg[(RD_LATENCY-2)*NR-1:0], late_killed};
     end
     late_code_reg <= {late_code_reg[(RD_LATENCY-1)*NR*ERR_W-1:0], rd_err_code};
     late_tag_reg  <= s_rd_tag;
@@ -673,7 +672,7 @@ module dvr_top #(
 
   wire [NR-1:0] late_valid = late_valid_reg[(RD_LATENCY-1)*NR+:NR];
   wire [NR*ERR_W-1:0] late_code = late_code_reg[(RD_LATENCY-1)*NR*ERR_W+:NR*ERR_W];
-  wire [NR-1:0] quiet = quiet_reg[(RD_LATENCY-1)*NR+:NR];
+  wire [NR-1:0] quiet = killed_reg[(RD_LATENCY-2)*NR+:NR];
 
   // RESPONSES
   genvar r;

@@ -1213,9 +1213,11 @@ int dvr_core_xlane(dvr_core *model, int tag, int opnd, int index, int last,
     return DVR_ERR_ORDER;
   }
 
-  /* RAW on both groups of the window that lie in the register group */
+  /* RAW on the groups of the window that lie in the register group: G, and
+     G + 1 when the window does not start on a group boundary */
   for (group = (int)(offset / model->dbytes);
-       group <= (int)(offset / model->dbytes) + 1; group++) {
+       group <= (int)(offset / model->dbytes) + (offset % model->dbytes != 0);
+       group++) {
     int word = operand->reg * model->wpr + group;
     if ((long)group * model->dbytes >= operand->span_bytes) {
       break;

@@ -867,7 +867,7 @@ so they stay out of the grant path. The others show in the cycle they count.
 
 - ``m_perf_rd_grant[p]``: port p was granted a valid read. A read granted
   with another port's read of its word counts as a grant. A refused read is
-  not counted.
+  not counted, even when the kill of its cycle drops its report.
 - ``m_perf_rd_conflict[p]``: port p held an eligible read that was not
   granted because another request won its bank.
 - ``m_perf_rd_hazard[p]``: port p held a read that RAW or a pending restore

@@ -390,13 +390,14 @@ when no endpoint of its launch and capture has negative slack.
        grant
      - ``s_rd_ready``
      - 38%
-     - -45.3 ps, 7 endpoints, not met
+     - -153.0 ps, 8 endpoints, not met
    * - ``rd_grant`` into the scoreboard
      - as above
      - operand pointers, next-group maps and segment state of
        ``dvr_slots``
      - 72%
-     - +43.7 ps, met
+     - -66.1 ps, 25 endpoints of the segment state and the operand bank,
+       not met
    * - ``wr_req`` (port stage to the lanes)
      - ``offer_valid_reg``, the rollback window flops of ``dvr_spec`` and
        ``drain_hold_reg``
@@ -410,13 +411,12 @@ when no endpoint of its launch and capture has negative slack.
      - the stages' entry flops, ``closed_reg``, ``touched_reg``, the load
        acceptance flop and the RAW readiness flops (``op_ready_reg``)
      - 100%
-     - not confirmed: 10 readiness flops fail, with the issue inputs as
-       their worst start (-75.4 ps)
+     - met, no endpoint it captures fails
    * - ``ld_push`` and its fields (load port into the transfer buffer)
      - the ``s_ld_*`` inputs
      - buffer entries, the free count and the buffer flags
      - 75%
-     - +261.4 ps, met
+     - +274.4 ps, met
    * - ``save_req``, ``bank_wr_*``, ``byp_data``, ``byp_be`` and
        ``tag_busy`` (inside a lane)
      - queue and buffer entries, the lane's kill and commit flops, the save
@@ -424,30 +424,30 @@ when no endpoint of its launch and capture has negative slack.
      - the undo log's read stage, bank storage, the overlay flop of the read
        stage and the slot flags
      - 100%
-     - +419.8 ps into the banks, met
+     - +609.6 ps into the banks and the macros, met
    * - cross-lane lookup to ready
      - ``s_xl_tag``, ``s_xl_opnd``, ``s_xl_index`` and ``s_kill_*`` through
        the ``lk_*`` lookup of ``dvr_chain``
      - ``s_xl_ready``
      - 38%
-     - +204.1 ps, met
+     - +172.5 ps, met
    * - cross-lane lookup to the request stage
      - as above
      - the stream and stage flops of ``dvr_xlane``
      - 72%
-     - +140.7 ps, met
+     - +142.4 ps, met
    * - cross-lane RAW query
      - ``up_word_reg``, ``down_word_reg`` and ``ctx_tag_reg`` of
        ``dvr_xlane`` and ``closed_reg``, through ``raw_ok``
      - ``s_xl_ready``
      - 63%
-     - +460.5 ps, met
+     - +507.1 ps, met
    * - read-port waits into the cross-lane port
      - ``s_rd_*`` through ``rd_req`` of ``dvr_chain`` and lane 0's
        ``rd_grant``
      - ``wait_reg`` and ``urgent_in_reg`` of ``dvr_xlane``
      - 72%
-     - +400.4 ps, met
+     - +271.3 ps, met
 
 A read port's ready is its grant, so the request crosses the scoreboard and
 lane 0's arbiter to ``s_rd_ready``. The operand select and the fan-out of
@@ -460,11 +460,12 @@ flop without moving the acceptance and every chained read a cycle later. The
 accept enters the readiness check only at its last AND-OR and the offer
 flops at a 2:1 select.
 
-The other failing endpoints of that run start at flops or at the issue
-inputs and stay inside one unit: the issue request into the reservation
-count of ``dvr_spec`` (-155.7 ps) and into the readiness flops (-75.4 ps),
-and the undo log's entries and the registered commit into its room count
-(-67.6 ps). They are listed in the README.
+The other failing endpoints of that run start at flops or at the issue and
+kill inputs and stay inside one unit: the issue request into the
+reservation count of ``dvr_spec`` (-143.2 ps), the undo log's registered
+kill into a sub-log's read register (-95.9 ps), the kill request into the
+scoreboard head (-44.4 ps) and the lane's registered kill group into the
+read stage row (-33.9 ps). They are listed in the README.
 
 Speculation
 -----------

@@ -103,13 +103,17 @@ Every feature below is built and tested:
 
 | build | VLEN | lanes | banks | ELEN | read ports | write ports | undo words per lane | bank storage |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| large | 4,096 | 8 | 8 | 64 | 8 | 4 | 128 | flops, 32 x 64 per bank |
+| large | 4,096 | 8 | 8 | 64 | 8 | 4 | 128 | two 32 x 46 register-file macros per 32 x 64 bank |
 | small | 256 | 2 | 4 | 64 | 5 | 2 | 32 | flops, 16 x 64 per bank |
 
-No stock ASAP7 register-file macro is 32 or 16 deep, so both shipped builds
-keep their banks in flops. The RAM wrapper uses the 64 x 64 and 128 x 64
-register-file macros where a bank is 64 or a multiple of 128 rows deep, as in
-the 16-lane, VLEN 8,192, four-bank test point. The file lists are
+The large build holds each 32 x 64 bank in two ASAP7 `fakeregfile_32x46`
+register-file macros side by side, four bytes of the word in each, 128
+macros in all. The small build keeps its 16 x 64 banks in flops, because a
+16-deep bank would fill only half of a 32-deep pair, which the design review
+did not count as a fit. The undo sub-logs (16 and 8 entries deep) are flops
+in both builds. The RAM wrapper also uses the 64 x 64 and 128 x 64 macros
+where a bank is 64 or a multiple of 128 rows deep, as in the 16-lane, VLEN
+8,192, four-bank test point. The file lists are
 `rtl/build_large.f` and `rtl/build_small.f`. The edge points used in testing
 are `rtl/edge_lane1.f`, `rtl/edge_wide.f` and `rtl/edge_elen32.f`, and
 `rtl/edge_narrow.f` (one lane, 16 banks, eight undo words) puts UNDO_DEPTH
@@ -156,8 +160,9 @@ from one run of `make ci` on the tree that these notes describe.
 | eligible read granted within 2 x NR cycles | always | asserted | asserted | every top-level run (bound checkers); `tb/xlane_bound/elen32/1` against a full-rate gather |
 | dependent read granted within one cycle of its producer's write being accepted, unless an older request holds the bank | always | asserted for the read ports | asserted for the read ports | every top-level run (`dvr_chaining_chk`); far cross-lane windows miss it by one cycle (known issues) |
 | dependent reads granted in their first eligible cycle, random mix | | 84% | 83% | `tb/random/<build>/1` |
-| rollback done within live entries / BANKS + 6 cycles of the kill | always | 3 cycles | 3 cycles | every top-level run with a kill (`PERF rollback` lines) |
-| restore drain, longest of a run | no target | 8 cycles | 8 cycles | `tb/crowded_rollback/<build>/1` |
+| rollback done after the kill handshake | | 3 cycles | 3 cycles | every top-level run with a kill (`PERF rollback` lines) |
+| rollback finished (last restore write) within live entries / BANKS + 6 cycles of the kill, restores spread over the banks | always | 11 cycles against 14 (64 entries) | 7 against 10 (16 entries) | `tb/rollback_spread/<build>/1` |
+| the same, restores crowded into one bank | always | missed: 8 cycles against 6.625 (five restores), 11 against 7 (eight) | missed: 8 against 7.25, 11 against 8 | `tb/rollback_bound/<build>/1` (listed) |
 | issue ready again after a kill with eight restores in one sub-log | no target | 4 cycles | 6 cycles | `tb/crowded_rollback/<build>/1` |
 | cross-lane gather at random indices of a written operand | one window per cycle | 556 windows in 556 cycles | 1,352 in 1,352 | `tb/xlane_gather_rate/<build>/1` |
 | first speculative writes to one bank, with their closing writes | one per cycle | 32 in 32 cycles a round | 16 in 16 cycles a round | `tb/save_rate/<build>/1` |
@@ -224,41 +229,61 @@ the buffer did not take that cycle.
 corner against `syn/dvr_top.sdc`: a 2,604 ps clock (384 MHz) with 50 ps of
 uncertainty, inputs arriving within 25% of the period and outputs valid 35%
 of the period before the next edge, the port budgets of the interface
-specification. The small build meets the clock. The large build misses it
-on 48 endpoints.
+specification. Both builds miss the clock, the small one by 30 ps on seven
+endpoints and the large one by 153 ps on 145.
 
 | figure (`make synth SYNTH_KEEP=`) | large build | small build (`SYNTH_LIST=rtl/build_small.f`) | large build, release |
 | --- | --- | --- | --- |
-| worst slack | -155.7 ps | +30.0 ps | -378.5 ps |
-| total negative slack | -1.8 ns | 0 | -851.1 ns |
-| failing endpoints | 48 | 0 | 13,746 |
-| cells | 1,531,630 | 175,510 | 1,507,405 |
-| registers | 285,753 | 25,837 | 279,903 |
-| area | 213,787.8 um2 | 23,870.1 um2 | 210,999.6 um2 |
-| layout estimate | clock missed by 201 ps | clock met with 52 ps to spare | clock missed by 296 ps |
+| worst slack | -153.0 ps | -30.2 ps | -378.5 ps |
+| total negative slack | -7.8 ns | -0.1 ns | -851.1 ns |
+| failing endpoints | 145 | 7 | 13,746 |
+| cells | 917,596 | 176,344 | 1,507,405 |
+| registers, macros not counted | 150,636 | 25,862 | 279,903 |
+| register-file macros | 128 | 0 | 0 |
+| area, macros included | 133,248.6 um2 | 23,888.1 um2 | 210,999.6 um2 |
+| layout estimate | clock missed by 167 ps | clock met with 53 ps to spare | clock missed by 296 ps |
+
+The macros took 2,048 flops out of each of the large build's 64 banks. No
+failing path starts or ends at a macro pin: the read from a macro through
+the byte merge into the port alignment flop has +2,009.5 ps, and the writes
+into the macros +609.6 ps.
+
+The flat synthesis moves by tens of picoseconds, and up to about 190 ps,
+on paths that a change does not touch. On the small build, the same RTL
+without the kill check of refused reads gave +30.0 ps. With the check in
+three forms it gave -33.7, -98.4 and -30.2 ps, the last being the form
+kept, and one of its failing paths (`s_ld_tag` to `tb_clear_reg`, -27.7 ps)
+runs through none of the forms. The large build without the kill check
+gave -217.2 ps.
 
 The paths that failed in the release, and where they are now:
 
 | path | release | now |
 | --- | --- | --- |
-| transfer buffer into the cross-lane written flag | -378.5 ps | gone: the flag comes from the slot flops, +995.1 ps into it |
-| transfer buffer into a bank write queue | -322.7 ps | gone: each bank's nominee is picked a cycle ahead, the queue path +470.3 ps |
+| transfer buffer into the cross-lane written flag | -378.5 ps | gone: the flag comes from the slot flops, +779.3 ps into it |
+| transfer buffer into a bank write queue | -322.7 ps | gone: each bank's nominee is picked a cycle ahead, the queue path +436.6 ps |
 | issue request into the cross-lane written flag | -216.7 ps | gone with the first |
-| kill and commit flops into the write queues | -189.6 ps | +707.3 ps |
-| cross-lane request to `s_xl_ready` | -43.6 ps | +204.1 ps |
-| read request to `s_rd_ready` | -16.6 ps | -45.3 ps, with the shared-read grant |
+| kill and commit flops into the write queues | -189.6 ps | +598.1 ps |
+| cross-lane request to `s_xl_ready` | -43.6 ps | +172.5 ps |
+| read request to `s_rd_ready` | -16.6 ps | -153.0 ps |
 | queue pointer to a performance event | -16.5 ps | gone: the read events leave flops |
-| write port stage into the read readiness flops | -119.5 ps (hidden in the release) | gone: the offer is picked a cycle ahead, +626.5 ps on its own tree |
+| write port stage into the read readiness flops | -119.5 ps (hidden in the release) | gone: the offer is picked a cycle ahead, and no readiness flop fails |
 
-The endpoints that still fail, all on paths that the release did not show:
+The endpoint groups that fail in the large build:
 
-| path | slack |
-| --- | --- |
-| issue request into the reservation count (`s_iss_vd_eew` to `reserve_need_reg`) | -155.7 ps |
-| issue request into the read readiness flops (`s_iss_src_eew` to `op_ready_reg`) | -75.4 ps |
-| undo log entries into the room count (`entry_tag_reg` to `room_reg`) | -67.6 ps |
-| read request to `s_rd_ready` | -45.3 ps |
-| registered commit into the undo log's room count (`cmt_tag_reg` to `room_reg`) | -24.4 ps |
+| path | slack | endpoints |
+| --- | --- | --- |
+| read request to `s_rd_ready` (`s_rd_tag`) | -153.0 ps | 8 |
+| issue request into the reservation count (`s_iss_vd_eew` to `reserve_need_reg`) | -143.2 ps | 17 |
+| the undo log's registered kill into a sub-log's read register (`kill_tag_reg` to `rd_data_reg`) | -95.9 ps | 85 |
+| read request into the segment state (`s_rd_tag` to `seg_war_reg`, `seg_group_reg`, `op_bank_reg`) | -66.1 ps | 25 |
+| kill request into the scoreboard head (`s_kill_tag` to `head_reg`) | -44.4 ps | 1 |
+| the lane's registered kill group into the read stage row (`kill_group_reg` to `s1_bank_row_reg`) | -33.9 ps | 9 |
+
+The small build fails on the read request to `s_rd_ready` (-30.2 ps, 3
+endpoints), the load tag into the transfer-buffer flags (`s_ld_tag` to
+`tb_clear_reg`, -27.7 ps, 3) and the issue request into the reservation
+count (-4.7 ps, 1).
 
 The signals between units that do not leave a flop are tabled, with their
 launch, capture and share of the period and the slack of this run, in
@@ -395,17 +420,17 @@ not built yet. The lists are linted and read by synthesis lint at
 Each line is a missed target, a check that is not met, or a test listed in
 `dv/known_issues.txt`. None is a known data corruption or hang.
 
-- The large build misses 384 MHz at the slow corner by 156 ps (worst slack
-  -155.7 ps, 48 failing endpoints, `make synth SYNTH_KEEP=`), after two
-  attempts. The failing paths are listed under Synthesis and timing. The
-  small build meets it with 30 ps to spare. In the second attempt, three
-  forms of the read grant gave -97.6, -188.2 and -246.0 ps on `s_rd_ready`,
-  and balanced sums with the room after each commit formed ahead cleared
-  the undo log's room and the scoreboard head but left the reservation
-  count at -163.5 ps. Neither was merged. The read-grant forms gained
-  nothing that one run could show, since the flat synthesis moved by up to
-  190 ps between runs on a path none of them touched, and the undo log form
-  came too late for the checks of this tree.
+- Both builds miss 384 MHz at the slow corner in flat synthesis (`make synth
+  SYNTH_KEEP=`): the large build by 153 ps on 145 endpoints, and the small
+  build by 30 ps on 7, which it met before the kill check of refused reads
+  moved its synthesis. The failing paths are listed under Synthesis and
+  timing. In the two attempts of the clock work, three forms of the read
+  grant gave -97.6, -188.2 and -246.0 ps on `s_rd_ready`, and balanced sums
+  with the room after each commit formed ahead cleared the undo log's room
+  and the scoreboard head but left the reservation count at -163.5 ps.
+  Neither was merged. The read-grant forms gained nothing that one run
+  could show, since the flat synthesis moved by up to 190 ps between runs
+  on a path none of them touched.
 - The chained-stream target is missed: the FMA read ports are granted in
   87.9% of the cycles they request at the large build, against at least 90%
   (`tb/chain_stream/large/1`, listed), for the causes given above.
@@ -437,10 +462,16 @@ Each line is a missed target, a check that is not met, or a test listed in
   with four banks and eight read ports (`tb/random/lane1/1`,
   `tb/random/wide/1`). The shipped builds stay under it. Two banks, or four
   banks for eight ports, leave few banks per port.
-- The restore drain can take longer than live entries / BANKS + 6 cycles
-  when the restores crowd one sub-log (16 cycles against 15 in
-  `tb/save_rate/large/1`). Rollback done, which the requirement bounds, comes
-  after three cycles, and reads and saves of a pending row wait.
+- The rollback target is missed when the restores crowd one bank. A rollback
+  finishes with its last restore write, and a bank takes one restore per
+  cycle from the fourth cycle after the kill, so N restores in one bank end
+  N + 3 cycles after it, against live entries / BANKS + 6. Five restores in
+  one bank end after 8 cycles against 7.25 (small) and 6.625 (large), eight
+  after 11 against 8 and 7 (`tb/rollback_bound/<build>/1`, listed, and
+  `tb/crowded_rollback`), and `tb/save_rate/large/1` ends after 19 against
+  14. Restores spread over the banks meet it with 3 cycles to spare
+  (`tb/rollback_spread`). Eight restores of one word also take eight
+  cycles, although only the oldest value stays.
 - A port stage offers a write only while its bank queue held at most two
   writes, so the last place of a queue goes only to a load return. A
   stream of younger load returns that keeps a queue at three writes holds

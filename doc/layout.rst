@@ -20,8 +20,8 @@ lay out units, and we take them at that size too.
 =============================  ===============================  ===========
 design                         parameters                       cells
 =============================  ===============================  ===========
-``dvr_top``, large build       as shipped, banks in flops       1,531,630
-``dvr_top``, units kept        smallest set                     82,205
+``dvr_top``, large build       as shipped                       917,596
+``dvr_top``, units kept        smallest set                     81,941
 ``dvr_chain``                  smallest set                     63,299
 ``dvr_lane``                   smallest set                     15,684
 ``dvr_xlane``                  smallest set                     1,979
@@ -30,17 +30,16 @@ design                         parameters                       cells
 The smallest set is VLEN 128, one lane, two banks, ELEN 64, three read ports,
 one write port and eight undo words (``syn/pnr/dvr_pnr.f``). The counts are
 those of synthesis at the slow corner before layout, and a macro counts as
-one cell. The large build's figure is from ``make synth SYNTH_KEEP=`` (flat)
-before its banks went into macros, and has not been taken again since. The
-whole top at the smallest set is from the units' share check of ``make pnr``
-(units kept), and the units are from ``make pnr-unit``.
+one cell. The large build's figure is from ``make synth SYNTH_KEEP=``
+(flat), the whole top at the smallest set from the units' share check of
+``make pnr`` (units kept), and the units from ``make pnr``.
 
 At the smallest set each of the lane's two banks is 32 x 64, which the RAM
 wrapper maps to a pair of fakeregfile_32x46 macros, so the lane holds four
 macros. Its undo log, arbiter and write queues stay in flops. The
 scoreboard's eight slots, their hazard checks and the write port stage do
 not shrink with the parameters. With the three units kept, the top's own
-logic is 353 of 82,205 cells, so the units cover the design. ``make pnr``
+logic is 402 of 81,941 cells, so the units cover the design. ``make pnr``
 checks this first and fails if more than 5% of the top's cells lie outside
 the units. The lane is laid out once, because every lane is the same.
 
@@ -114,12 +113,9 @@ slack.
 Results
 -------
 
-The figures are from trial runs of ``make pnr-unit``, one unit at a time,
-with the constraints and the config committed with these notes. The lane and
-the cross-lane port ran on the RTL with the bank macros. The scoreboard ran
-on the RTL just before the macros came in, which is the same for that unit.
-They are not yet from one whole ``make pnr``. Slacks are in picoseconds,
-after extraction of the routed layout.
+All figures are from one ``make pnr`` run on the RTL committed with these
+notes, with the constraints and the config as committed. Slacks are in
+picoseconds, after extraction of the routed layout.
 
 ==================================  ===========  ===========  ===========
 figure                              dvr_chain    dvr_lane     dvr_xlane
@@ -132,12 +128,12 @@ WC setup slack                      72.9         45.1         363.4
 WC hold slack                       76.7         48.1         42.1
 BC setup slack                      551.0        542.8        692.1
 BC hold slack                       7.4          6.7          4.3
-synthesis time                      19 s         5 s          1 s
-layout time                         196 s        109 s        44 s
+synthesis time                      19 s         4 s          under 1 s
+layout time                         273 s        62 s         39 s
 ==================================  ===========  ===========  ===========
 
 Times are wall-clock times on three cores of a loaded machine. The check of
-the units' share took 20 s.
+the units' share took 23 s.
 
 Every unit signs off at both corners. Hold is repaired to 10 ps past zero
 (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``) after clock tree synthesis
@@ -178,15 +174,15 @@ all sixteen values of its index (``dvr_spec``), where it read seven flags by
 a three-bit index before. The lane's four macros are cells in both netlists
 and are compared at their pins.
 
-The results below are from ``make eq-unit`` on the trial layouts of the
-Results section, on three threads.
+The results below are from ``make eq`` on the layouts of the Results
+section, on three threads.
 
 =========  ========  ===========
 unit       result    time
 =========  ========  ===========
-dvr_chain  equal     50 s
-dvr_lane   equal     7 s
-dvr_xlane  equal     2 s
+dvr_chain  equal     41 s
+dvr_lane   equal     6 s
+dvr_xlane  equal     1 s
 =========  ========  ===========
 
 Gate-level runs
@@ -210,8 +206,8 @@ timing checks.
 ===============================  ===================  ===========
 run                              result               time
 ===============================  ===================  ===========
-synthesis of the small build     175,510 cells        93 s
-``random`` at seed 1             passes               16 s
+synthesis of the small build     176,344 cells        63 s
+``random`` at seed 1             passes               35 s
 reset from X                     passes               1 s
 ===============================  ===================  ===========
 

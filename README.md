@@ -292,27 +292,31 @@ launch, capture and share of the period and the slack of this run, in
 ### Layout
 
 The block is far past the 40,000 cells at which layout goes unit by unit, even
-at its smallest legal size (97,579 cells at VLEN 128, one lane, two banks,
+at its smallest legal size (81,941 cells at VLEN 128, one lane, two banks,
 three read ports, one write port and eight undo words). `make pnr` therefore
 synthesizes and lays out the scoreboard, one lane and the cross-lane port at
 that size, from one config and SDC (`syn/pnr/`), under the stock
 OpenROAD-flow-scripts flow at the slow (WC) and fast (BC) corners at 384 MHz,
 with the port budgets of the specification as maximum and minimum delays on
-every port, and hold repaired to 10 ps past zero. The units hold all but
-0.4% of the top's cells. The reasons and settings are in `doc/layout.rst`.
+every port, and hold repaired to 10 ps past zero. An output's minimum delay
+is -50 ps, so every output holds its value at least 100 ps after the edge
+with the uncertainty, and a path from one unit's flops into another is
+hold-checked at the sending unit's output. At this size the lane's two
+32 x 64 banks are four `fakeregfile_32x46` macros. The units hold all but
+0.5% of the top's cells. The reasons and settings are in `doc/layout.rst`.
 
 | figure (`make pnr`) | dvr_chain | dvr_lane | dvr_xlane |
 | --- | --- | --- | --- |
-| cells, synthesized / laid out | 63,299 / 78,991 | 32,745 / 48,643 | 1,979 / 3,218 |
-| signal nets, unrouted | 84,682, 0 | 49,031, 0 | 3,407, 0 |
+| cells, synthesized / laid out | 63,299 / 78,984 | 15,684 / 25,397 | 1,979 / 3,344 |
+| signal nets, unrouted | 84,675, 0 | 25,897, 0 | 3,533, 0 |
 | router DRC violations | 0 | 0 | 0 |
-| WC setup / hold slack | +69.4 / +50.0 ps | +39.2 / +74.3 ps | +390.2 / +41.4 ps |
-| BC setup / hold slack | +551.5 / +8.9 ps | +528.4 / +9.4 ps | +705.2 / +9.6 ps |
+| WC setup / hold slack | +72.9 / +76.7 ps | +45.1 / +48.1 ps | +363.4 / +42.1 ps |
+| BC setup / hold slack | +551.0 / +7.4 ps | +542.8 / +6.7 ps | +692.1 / +4.3 ps |
 | sign-off | met | met | met |
 
-`make eq` proves each routed unit equal to its RTL (all three exit 0, and
-no unit's reference holds an x any more). `make gate` synthesizes the small
-build (175,510 cells), runs `random` at seed 1 on its netlist with the
+`make eq` proves each routed unit equal to its RTL (all three exit 0, the
+lane's macros compared at their pins). `make gate` synthesizes the small
+build (176,344 cells), runs `random` at seed 1 on its netlist with the
 testbench's file list less the bound checkers and cover module (passes, with
 the same CHECK lines as the RTL run), and asserts that every control output
 is known after a reset from X (passes).

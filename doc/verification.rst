@@ -149,6 +149,11 @@ log_full              speculative writers fill the undo log, and a
                       destination that can never fit gets ERR_UNDO
 crowded_rollback      design review R8: eight single-group writers in one
                       bank, then a kill, with rollback and drain figures
+rollback_bound        five single-group writers of one bank, and as many as
+                      its sub-log holds, then a kill; fails when the last
+                      restore write passes live entries / BANKS + 6
+rollback_spread       whole registers spread over the banks, then a kill,
+                      with the same check
 tag_reuse             design review R3 and R4: tag reuse right after a kill
                       and right after a retire
 rollback_reset        reset in mid-rollback and mid-drain, with an access in
@@ -166,6 +171,13 @@ xlane_hazards         cross-lane reads chained behind a producer and held
 xlane_kill            a kill in mid-stream
 xlane_errors          every cross-lane protocol error, and windows of an EEW
                       1 operand and of an operand at EMUL 1/8
+xlane_small_group     windows of a register group smaller than one element
+                      (SEW 64 at LMUL 1/8, vl 0), held until the last
+                      request, and ERR_RANGE past the group
+kill_read_refusal     reads with a wrong group or an undeclared operand in
+                      their tag's kill cycle come back without an error
+seg_fault_buffer      a fault of a two-field segment load whose returns wait
+                      in the transfer buffer behind an older load
 wrport_kept_entry     design review S2 and V3: a younger writer's WAW-held
                       writes fill a port's pool, and the older writer's
                       write replaces a refused offer and takes the kept

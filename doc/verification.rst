@@ -896,7 +896,8 @@ buffer carry in the design:
   cycle,
 - a kill names its tag and younger tags that have not committed, and comes
   only while ``rb_done`` and ``drain_busy`` are low (the log's ``rb_busy``
-  includes the kill itself),
+  includes the kill itself); a fault's group and its field mask are free, so
+  the faults of segment destinations are in the proof,
 - a save request names an open tag within its reservation in each sub-log,
   a group lives in one bank, the watched group is saved once per instance of
   its tag, and a tag issued during a drain saves nothing before the drain

@@ -345,7 +345,7 @@ small RVV programs in `dv/tests/cases/isa/` (`dv/isa/run.sh`, part of
 speculatively overwritten group holds exactly one saved entry until it is
 committed or restored) by k-induction on the undo log at one lane, two
 banks and four registers, with the rest of the block as free inputs under
-the specification's rules. The second invariant (no read sees a group before
+the specification's rules, faults of segment destinations included. The second invariant (no read sees a group before
 its producer's write or after a younger writer's write) is checked on the
 scoreboard by `make formal-order`, by k-induction over ten auxiliary
 invariants, and is not proved: the induction step stays undecided, and the

@@ -142,9 +142,9 @@ it. The targets are:
 
 `make ci` runs lint, test, elab, formal, mutants and coverage in that order.
 Tests and mutants run in the team's simulator, and coverage in Verilator.
-`.ci/run` on a clean clone of this tree took about 50 minutes on this
-machine's eight cores while other jobs loaded it, of which coverage took 21
-and the formal proof about 6.
+`.ci/run` on a clean clone of this tree took about 30 minutes up to its
+coverage step on this machine's eight cores while other jobs loaded it, and
+`make coverage` 18 more.
 The tool-specific commands and versions are in `tools/README.rst`.
 
 ## Measured results
@@ -353,15 +353,15 @@ bounded check holds it for the first five cycles from reset (see known
 issues). The same properties and invariants run as concurrent assertions in
 every top-level simulation (`dv/checkers/dvr_formal_props.sv`).
 
-`make coverage` runs the 141 top-level runs of `dv/coverage/runs.txt`, at all
+`make coverage` runs the 160 top-level runs of `dv/coverage/runs.txt`, at all
 six builds, in Verilator and merges their data. Over the register file's RTL
-it counted 382 of 390 lines (97.9%) and 373 of 386 branches (96.6%), all six
-cover properties of the checkers, and 112 of the 114 bins of the
-covergroups in `dv/tb/dvr_cov.sv`. The two missed bins are excluded with
-their reasons in `dv/coverage/exclusions.txt` (see known issues). Verilator
+it counted 384 of 392 lines (98.0%) and 373 of 386 branches (96.6%), all six
+cover properties of the checkers, and 113 of the 114 bins of the
+covergroups in `dv/tb/dvr_cov.sv`. The missed bin is excluded with its
+reason in `dv/coverage/exclusions.txt` (see known issues). Verilator
 counts no point for continuous assignments, so `dvr_bank.v` has no figure.
 The load-store unit's units run only in their unit tests, which coverage
-does not take. The run took 21 minutes on a loaded machine.
+does not take. The run took 18 minutes on a loaded machine.
 
 The design review findings and the tests that cover them are in
 `doc/design_review.rst`.
@@ -486,10 +486,8 @@ Each line is a missed target, a check that is not met, or a test listed in
   of the whole operand, not field by field.
 - No test has a cross-lane read of a register that an older segment
   destination writes.
-- Two covergroup bins are excluded because no run hits them: a write offer
-  refused at a full queue, which the room rule of the port stages removed,
-  and a read flagged as a hazard while its row is restore-pending, whose
-  loss since the clock-closure changes has not been traced.
+- One covergroup bin is excluded because no run hits it: a write offer
+  refused at a full queue, which the room rule of the port stages removed.
 - The Murphi pipeline model was cut into two parts to stay inside five
   minutes, and what each leaves out is in `doc/verification.rst`.
 - The ISA simulator comparison runs at VLEN 256 and 128 only.

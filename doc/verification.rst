@@ -771,8 +771,12 @@ so never run in simulation. Most points missed are saturating arms for
 values that no legal request reaches, such as the arbiter's wait counter at
 its ceiling and EMUL past 8 or below 1/8 in ``dvr_spec.v``.
 
-The six cover properties and 88 of the 89 bins were hit. The one missed, a
-read that merges two or more queued writes to its row, was hit before saves
+In ``make coverage`` on the tree of these notes the six cover properties and
+113 of the 114 bins were hit. The bin of a write offer refused at a full
+queue is excluded, because the room rule of the port stages removed that
+case. The bin of a read held by a restore-pending row is hit by
+``rollback_spread``, whose reader is issued right behind rollback done. A
+read that merges two or more queued writes to its row was hit before saves
 moved into their write's bank cycle. A queue now holds two writes to one row
 only behind a save that lost its bank, and no random run reaches that.
 

@@ -39,6 +39,7 @@ module dvr_wrport_chk #(
     accept_tag,
     accept_group,
     ent_valid_reg,
+    ent_before_reg,
     ent_tag_reg,
     ent_group_reg,
     ent_bank_reg,
@@ -46,7 +47,8 @@ module dvr_wrport_chk #(
     ent_data_reg,
     ent_clear,
     refuse,
-    fill_sel
+    fill_sel,
+    offer_entry_reg
 );
   `include "dvr_defs.vh"
 
@@ -87,6 +89,7 @@ module dvr_wrport_chk #(
   input logic [TAG_W-1:0] accept_tag;
   input logic [GRP_W-1:0] accept_group;
   input logic [NENT-1:0] ent_valid_reg;
+  input logic [NENT*NENT-1:0] ent_before_reg;  // bit i*NENT+j: i arrived before j
   input logic [NENT*TAG_W-1:0] ent_tag_reg;
   input logic [NENT*GRP_W-1:0] ent_group_reg;
   input logic [NENT*BANK_W-1:0] ent_bank_reg;
@@ -95,6 +98,7 @@ module dvr_wrport_chk #(
   input logic [NENT-1:0] ent_clear;
   input logic [NENT-1:0] refuse;
   input logic [NENT-1:0] fill_sel;
+  input logic [NENT-1:0] offer_entry_reg;
 
   // OPEN SLOTS OLDER THAN THE KEPT WRITE
   logic [NSLOT-1:0] open;
@@ -205,17 +209,41 @@ module dvr_wrport_chk #(
     end
   end
 
-  // WAIT OF A CLEAR ENTRY
-  // Only cycles in which the entry's bank queue has a spare entry count.
+  // WAIT OF THE STAGE'S PICK
+  // An entry counts the cycles in which it is the write the stage must offer
+  // next but is not on offer. That write is clear, not killed and has room,
+  // and no other such entry belongs to an older instruction or to its own
+  // instruction with an earlier arrival. The offer is chosen a cycle ahead,
+  // so a working stage adds one cycle per change of pick, and a stage that
+  // never offers its pick reaches WAIT_LIMIT. Refusals by the bank are not
+  // counted because the bank serves older instructions and lower ports first.
   int clear_wait[NENT];
   logic [NSLOT-1:0] held_tags;
   logic [NENT-1:0] ent_room;
+  logic [NENT-1:0] ent_ready;
+  logic [NENT-1:0] ent_pick;
+  logic [NENT-1:0] ent_offered;
   logic [BANKS*QCNT_W-1:0] last_count;
 
   always_comb begin
     for (int e = 0; e < NENT; e++) begin
       ent_room[e] =
           int'(wq_count[int'(ent_bank_reg[e*BANK_W+:BANK_W])*QCNT_W+:QCNT_W]) < WQ_DEPTH - 1;
+      ent_ready[e] = ent_clear[e] && !kill_free[ent_tag_reg[e*TAG_W+:TAG_W]] && ent_room[e];
+      ent_offered[e] = wr_req && offer_entry_reg[e];
+    end
+    for (int e = 0; e < NENT; e++) begin
+      logic [TAG_W-1:0] tag;
+      tag = ent_tag_reg[e*TAG_W+:TAG_W];
+      ent_pick[e] = ent_ready[e];
+      for (int f = 0; f < NENT; f++) begin
+        logic [TAG_W-1:0] other;
+        other = ent_tag_reg[f*TAG_W+:TAG_W];
+        if (f != e && ent_ready[f] && (older[int'(tag)*NSLOT+int'(other)] ||
+            (other == tag && ent_before_reg[f*NENT+e]))) begin
+          ent_pick[e] = 1'b0;
+        end
+      end
     end
   end
 
@@ -227,7 +255,7 @@ module dvr_wrport_chk #(
           (wr_req && wr_accept && wr_tag == ent_tag_reg[e*TAG_W+:TAG_W]
           && wr_group == ent_group_reg[e*GRP_W+:GRP_W])) begin
         clear_wait[e] <= 0;
-      end else if (clear_wait[e] < WAIT_LIMIT) begin
+      end else if (ent_pick[e] && !ent_offered[e] && clear_wait[e] < WAIT_LIMIT) begin
         clear_wait[e] <= clear_wait[e] + 1;
       end
     end

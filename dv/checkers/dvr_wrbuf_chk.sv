@@ -413,6 +413,37 @@ module dvr_wrbuf_chk #(
     end
   end
 
+  // PORT PICK
+  // A port request refused while its queue has room lost the bank to an
+  // accepted write of an older instruction, or of the same one from a lower
+  // port, or to a buffer return of an older instruction.
+  logic [NW-1:0] port_beaten;
+
+  always_comb begin
+    for (int p = 0; p < NW; p++) begin
+      logic [BANK_W-1:0] bank;
+      logic [TAG_W-1:0] age;
+      bank = wr_bank[p*BANK_W+:BANK_W];
+      age = wr_age[p*TAG_W+:TAG_W];
+      port_beaten[p] = !bank_room[bank];
+      for (int q = 0; q < NW; q++) begin
+        if (q != p && wr_accept[q] && wr_bank[q*BANK_W+:BANK_W] == bank &&
+            (wr_age[q*TAG_W+:TAG_W] < age || (wr_age[q*TAG_W+:TAG_W] == age && q < p))) begin
+          port_beaten[p] = 1'b1;
+        end
+      end
+      for (int i = 0; i < TB_DEPTH; i++) begin
+        if (tb_leave[i] && shadow_bank[i] == bank && rank[i] < age) port_beaten[p] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NW; p++) begin : g_port_pick
+    a_port_loser_beaten :
+    assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+        wr_req[p] && !wr_accept[p] |-> port_beaten[p]);
+  end
+
   // OLDEST TAG WAIT
   // Cycles an entry of rank 0, eligible a cycle before, has found its bank
   // free of write ports with room in the queue and no kill coming in, and

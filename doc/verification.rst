@@ -523,7 +523,15 @@ dvr_wrbuf_chk      queue bounds, one accept per bank, arrival order within a
                    entry held or pushed the cycle before, no leave while a
                    kill comes in, a return eligible the cycle before never
                    held while its bank queue has room, the oldest tag's
-                   bounded wait, tag_busy
+                   bounded wait, a write port refused with room in its
+                   queue lost the bank to an older write, a lower port or an
+                   older return, tag_busy
+dvr_wrport_chk     every write taken leaves once, accepted, refused or
+                   killed, as the earliest held of its tag and group, the
+                   kept entry only for the oldest open tag, no offer under a
+                   hold or to a queue without a spare entry, the acceptance
+                   pulse, and no more than 64 cycles in which an entry is
+                   the write the stage must offer next but is not on offer
 dvr_chaining_chk   RAW eligibility recomputed from the slot state, so a read
                    is eligible in the cycle after its producer's closing
                    write is accepted, and an eligible read that is not

@@ -196,6 +196,9 @@ wrport_errors         every write error on every write port, one behind a
                       ERR_RANGE
 wrport_queue_room     writes to other banks accepted while a write to a
                       full bank queue waits in the same port stage
+wrport_older_stream   a younger writer's write, clear of hazards, waits in
+                      a port stage behind an older writer's stream of more
+                      than 64 writes and is then accepted
 ====================  ======================================================
 
 Every test that takes a rollback prints a ``PERF rollback`` line with the
@@ -313,6 +316,24 @@ follow on the same port, and each must be accepted before the windows end,
 while a bank-b write is still in the stage. The test fails when no bank-b
 write waited, since the queue then never filled. It runs a round per port
 and bank at small, large and lane1.
+
+``wrport_older_stream`` holds a younger write in a port stage behind an
+older writer's stream. O writes v0 and Y writes v16, both at SEW 8 and
+LMUL 8 and not speculative, with a load L of v8 issued after O and a load of
+v24 after Y. The four are issued every second cycle and each commits in the
+cycle after its issue. Port p takes Y's closing write of one group and then
+96 writes of O, one per cycle, and the other writes of O and Y go on random
+ports. The builds with 16 groups per register group write each of O's
+groups several times on port p, since the specification allows a group to
+be written more than once. As Y's write enters the stage, L returns eight
+partial writes to its bank. L is older than Y, so it wins that bank until
+O's first write on port p is ready, and from then on the stage offers O's
+writes first. The test fails unless Y's write waits through more than 64 of
+O's acceptances on port p, and it checks that every write is accepted once
+with its tag and group and that the stream ends within the test's wait
+limit. The loads then close their groups and every register is read back
+against the model. It runs a round per write port at small, large, lane1,
+wide and elen32.
 
 A refused read of ERR_NOTAG or ERR_OPERAND must be granted in its first
 cycle. One of ERR_RANGE or ERR_ORDER waits as a read of its operand's next

@@ -1620,6 +1620,7 @@ module tb #(
       "wrport_stream": test_wrport_stream();
       "wrport_errors": test_wrport_errors();
       "wrport_queue_room": test_wrport_queue_room();
+      "wrport_older_stream": test_wrport_older_stream();
       "xlane_gather_rate": test_xlane_gather_rate();
       "xlane_bound": test_xlane_bound();
       "save_rate": test_save_rate();

@@ -690,3 +690,269 @@
     for (int round = 0; round < 2 * NW; round++) queue_room_round(round);
     xl_close("wrport_queue_room");
   endtask
+
+  // YOUNGER WRITE BEHIND AN OLDER STREAM
+  // O writes v0 and Y writes v16, both at SEW 8 and LMUL 8 and not
+  // speculative, and loads L of v8 and M of v24 follow each of them. Each
+  // commits in the cycle after its issue. Port p takes Y's closing write
+  // of group G and then OLDER_STREAM_WRITES writes of O, one per cycle, with
+  // several to a group where O has few groups. O's other groups and Y's
+  // other writes go on random ports. Y's write is clear of hazards from its
+  // handshake, and the stage must offer O's writes ahead of it and then
+  // accept it.
+  //
+  // L, older than Y, returns a burst of partial writes to G's bank as Y
+  // enters the stage. L wins that bank in Y's first cycles, so O's first
+  // write is offered before Y's and Y's waits behind the whole stream.
+  localparam int OLDER_STREAM_WRITES = 96;  // writes of O through port p
+  localparam int OLDER_STREAM_MIN = 64;  // O's writes that Y's must wait through
+  localparam int OLDER_STREAM_BURST = 8;  // L's returns to G's bank
+
+  function automatic int other_port(int p);
+    int q;
+    q = rnd_range(0, NW - 2);
+    return (q >= p) ? q + 1 : q;
+  endfunction
+
+  function automatic instr_c stream_load(int reg_num);
+    instr_c ins;
+    ins = mk_load(reg_num, 0, 0, 3, vlmax_of(0, 3));
+    undo_manual(ins);
+    ins.spec = 0;
+    return ins;
+  endfunction
+
+  task automatic older_stream_round(int round);
+    instr_c older;
+    instr_c younger;
+    instr_c loads[2];
+    wr_item_c held;
+    int p;
+    int n;
+    int young_group;
+    int bank;
+    int same_bank[$];
+    int port_of[];
+    int count[];
+    int open_writes[2][];  // writes of O and of Y per group not yet accepted
+    int own[$];
+    int passes;
+    int sent[4][2];
+    int pulses[4][2];
+    int older_before;
+    int older_after;
+    int first_older;
+    int last_older;
+    int start;
+    int waited;
+    bit done;
+    p = round % NW;
+    n = groups_of(3);
+
+    older = stage_writer(0, 3);
+    older.spec = 0;
+    loads[0] = stream_load(8);
+    younger = stage_writer(16, 3);
+    younger.spec = 0;
+    loads[1] = stream_load(24);
+    push(older);
+    push(loads[0]);
+    push(younger);
+    push(loads[1]);
+    wait_issued();
+    start = older.issue_cycle;
+    if (loads[0].issue_cycle - start != 2 || younger.issue_cycle - start != 4 ||
+        loads[1].issue_cycle - start != 6)
+      fail($sformatf(
+           "older_stream round %0d: tags issued at cycles %0d, %0d, %0d and %0d, every second cycle expected",
+           round,
+           start,
+           loads[0].issue_cycle,
+           younger.issue_cycle,
+           loads[1].issue_cycle
+           ));
+    phase = "commits of the four tags";
+    for (int left = wrport_wait_limit; !env.core.all_committed(); left--) begin
+      if (left == 0) wrport_stop("the four tags did not commit");
+      tick(1);
+    end
+
+    // Port choice and write counts of O's groups
+    port_of = new[n];
+    count = new[n];
+    foreach (port_of[g]) begin
+      port_of[g] = (NW == 1 || g == 0 || chance(75)) ? p : other_port(p);
+      count[g] = 0;
+      if (port_of[g] == p) own.push_back(g);
+      else count[g] = rnd_range(1, 2);
+    end
+    for (int k = 0; k < OLDER_STREAM_WRITES; k++) count[own[k%own.size()]]++;
+    passes = 0;
+    foreach (count[g]) if (count[g] > passes) passes = count[g];
+    foreach (sent[q]) begin
+      sent[q] = '{0, 0};
+      pulses[q] = '{0, 0};
+    end
+    open_writes[0] = count;
+    open_writes[1] = new[n];
+
+    // L's burst to G's bank, then Y's write of G on port p
+    young_group = rnd_range(0, n - 1);
+    bank = bank_of(16 + young_group / WPR, young_group % WPR);
+    for (int g = 0; g < n; g++) if (bank_of(8 + g / WPR, g % WPR) == bank) same_bank.push_back(g);
+    for (int k = 0; k < OLDER_STREAM_BURST; k++) begin
+      wr_item_c w;
+      w = undo_item(loads[0], same_bank[k%same_bank.size()], rand_data(), all_en(), 0);
+      w.avail = now;
+      env.ld.add(w);
+    end
+    held = undo_item(younger, young_group, rand_data(), all_en(), 1);
+    held.avail = now + 2;
+    env.wp[p].add(held);
+    sent[p][1]++;
+    open_writes[1][young_group] = 1;
+
+    // O's writes in passes over its groups, so that writes to one bank are
+    // spread out and the last write of every group closes it
+    for (int pass = 0; pass < passes; pass++)
+    foreach (count[g])
+    if (count[g] > pass) begin
+      wr_item_c w;
+      w = undo_item(older, g, rand_data(), all_en(), pass == count[g] - 1);
+      w.avail = now + 3;
+      env.wp[port_of[g]].add(w);
+      sent[port_of[g]][0]++;
+    end
+    for (int g = 0; g < n; g++)
+    if (g != young_group) begin
+      int q;
+      int writes;
+      q = (NW == 1) ? p : other_port(p);
+      writes = rnd_range(1, 2);
+      open_writes[1][g] = writes;
+      for (int k = 0; k < writes; k++) begin
+        wr_item_c w;
+        w = undo_item(younger, g, rand_data(), all_en(), k == writes - 1);
+        w.avail = now + 3;
+        env.wp[q].add(w);
+        sent[q][1]++;
+      end
+    end
+
+    // Acceptances by port, tag and group
+    phase = "older stream";
+    older_before = 0;
+    older_after = 0;
+    first_older = -1;
+    last_older = -1;
+    done = 0;
+    for (int left = wrport_wait_limit; !done; left--) begin
+      if (left == 0) wrport_stop("the write stream did not finish");
+      tick(1);
+      for (int q = 0; q < NW; q++)
+      if (m_wr_accept[q]) begin
+        int tag;
+        int group;
+        tag = int'(m_wr_accept_tag[q*3+:3]);
+        group = int'(m_wr_accept_group[q*GRP_W+:GRP_W]);
+        if (tag == older.tag || tag == younger.tag) begin
+          int k;
+          k = (tag == younger.tag);
+          if (open_writes[k][group] == 0)
+            fail($sformatf(
+                 "older_stream round %0d: port %0d accepted a write of tag %0d group %0d more often than it was written",
+                 round,
+                 q,
+                 tag,
+                 group
+                 ));
+          else open_writes[k][group]--;
+        end
+        if (tag == older.tag) begin
+          pulses[q][0]++;
+          if (q == p && !younger.closed.exists(young_group)) older_before++;
+          if (q == p && younger.closed.exists(young_group)) older_after++;
+          if (q == p && first_older < 0) first_older = now;
+          if (q == p) last_older = now;
+        end else if (tag == younger.tag) begin
+          pulses[q][1]++;
+        end else begin
+          fail($sformatf(
+               "older_stream round %0d: port %0d accepted a write of tag %0d group %0d, which has no write in flight",
+               round,
+               q,
+               tag,
+               group
+               ));
+        end
+      end
+      done = 1;
+      for (int g = 0; g < n; g++)
+      if (!older.closed.exists(g) || !younger.closed.exists(g)) done = 0;
+      foreach (env.wp[q]) if (!env.wp[q].idle()) done = 0;
+    end
+
+    waited = younger.closed[young_group] - held.taken_at;
+    $display(
+        "CHECK wrport_older_stream %s: round %0d port %0d, tags %0d and %0d issued from cycle %0d, tag %0d group %0d taken at cycle %0d and accepted at %0d after %0d cycles, %0d writes of tag %0d accepted on port %0d before it and %0d after, from cycle %0d to %0d",
+        cfg_name, round, p, older.tag, younger.tag, start, younger.tag, young_group,
+        held.taken_at, younger.closed[young_group], waited, older_before, older.tag, p,
+        older_after, first_older, last_older);
+    for (int q = 0; q < NW; q++)
+    for (int k = 0; k < 2; k++)
+    if (pulses[q][k] != sent[q][k])
+      fail($sformatf(
+           "older_stream round %0d: port %0d took %0d writes of tag %0d and pulsed m_wr_accept for %0d",
+           round,
+           q,
+           sent[q][k],
+           k ? younger.tag : older.tag,
+           pulses[q][k]
+           ));
+    for (int k = 0; k < 2; k++)
+    foreach (open_writes[k][g])
+    if (open_writes[k][g] != 0)
+      fail($sformatf(
+           "older_stream round %0d: %0d writes of tag %0d group %0d never pulsed m_wr_accept",
+           round,
+           open_writes[k][g],
+           k ? younger.tag : older.tag,
+           g
+           ));
+    if (older_before <= OLDER_STREAM_MIN)
+      fail($sformatf(
+           "older_stream round %0d: the write of tag %0d waited through %0d writes of tag %0d on port %0d, the case needs more than %0d",
+           round,
+           younger.tag,
+           older_before,
+           older.tag,
+           p,
+           OLDER_STREAM_MIN
+           ));
+
+    // The loads close their groups once the stream is over
+    phase = "burst of the older load";
+    for (int left = wrport_wait_limit; !env.ld.idle(); left--) begin
+      if (left == 0) wrport_stop("the burst of the older load was not taken");
+      tick(1);
+    end
+    foreach (loads[i])
+    for (int g = 0; g < n; g++) env.ld.add(undo_item(loads[i], g, rand_data(), all_en(), 1));
+    foreach (loads[i]) for (int g = 0; g < n; g++) wait_closed(loads[i], g, "load returns");
+    undo_finish(older);
+    undo_finish(younger);
+    foreach (loads[i]) undo_finish(loads[i]);
+    check_state("the older stream round");
+  endtask
+
+  task automatic test_wrport_older_stream();
+    undo_setup();
+    env.core.cmt_min = 0;
+    env.core.cmt_max = 0;
+    env.core.slow_cmt_pct = 0;
+
+    // An idle load port cycle in the burst can let Y's write into G's bank
+    // before O's first write is ready, so the load port never strays.
+    env.ld.stray_pct = 0;
+    for (int round = 0; round < NW; round++) older_stream_round(round);
+  endtask

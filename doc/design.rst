@@ -48,9 +48,9 @@ dvr_wrport  NW in dvr_chain           write port stage: four entries, their
                                       checks, the offer to the bank queues,
                                       refusals, acceptance pulses
 dvr_map     in dvr_chain, dvr_slots,  (register, group) to (word, bank, row)
-            dvr_wrport
+            dvr_wrport, dvr_tbflag
 dvr_hazard  4 in each dvr_wrport,     one word against every older slot: open
-            9 in dvr_tbflag           destination groups and readers ahead
+            17 in dvr_tbflag          destination groups and readers ahead
 dvr_ready   1 in dvr_chain            next-cycle RAW readiness of every read
                                       operand
 dvr_tbflag  1 in dvr_chain            WAW and WAR flags of the transfer buffer
@@ -292,7 +292,9 @@ on L at worst.
 - ``dvr_chain`` sends one hazard flag per entry (``tb_clear``) from a flop. It
   is computed from the previous cycle's state, which is safe because hazards
   against older instructions only clear. A return being pushed is checked on
-  its way in, from the load port's tag and group. The flag is also low while
+  its way in. The load port's group is checked as if it came with each of the
+  eight tags, and the port's tag then picks one of the eight results, so the
+  tag's decode stays off the word adders and compares. The flag is also low while
   a rollback holds the writes and while the tag is held by the restore drain.
   The drain hold of a tag is only set when the tag has no entry in the
   buffer, so reading it a cycle early never lets an entry leave too soon.

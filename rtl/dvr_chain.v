@@ -880,7 +880,10 @@ module dvr_chain #(
     end
   end
 
+  // The transfer buffer flags map the group for every tag themselves.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_W-1:0] ld_word;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dvr_map #(
       .VLEN(VLEN),
@@ -942,7 +945,7 @@ module dvr_chain #(
       .tb_group(tb_group),
       .tb_leave(tb_leave),
       .push_tag(ld_tag),
-      .push_word(ld_word),
+      .push_group(ld_group),
       .valid(valid_reg),
       .older(older),
       .vd_base(vd_base_reg),

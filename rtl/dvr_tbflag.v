@@ -20,7 +20,7 @@ module dvr_tbflag #(
     tb_group,
     tb_leave,
     push_tag,
-    push_word,
+    push_group,
     valid,
     older,
     vd_base,
@@ -51,7 +51,7 @@ module dvr_tbflag #(
 
   // RETURN TAKEN THIS CYCLE
   input [TAG_W-1:0] push_tag;
-  input [WORD_W-1:0] push_word;
+  input [GRP_W-1:0] push_group;
 
   // SLOT STATE
   input [NSLOT-1:0] valid;
@@ -75,33 +75,66 @@ module dvr_tbflag #(
   wire [TB_DEPTH-1:0] tb_clear_next;
 
   // A return taken this cycle gets its flag from the same check, so it can
-  // leave in the next cycle.
-  wire push_waw;
-  wire push_war;
+  // leave in the next cycle. The check is made for every tag from the group
+  // and the slot flops, and the load port's tag only picks the result, which
+  // keeps the tag's decode and base mux off the adders and compares.
+  wire [NSLOT-1:0] push_clear_tag;
 
-  dvr_hazard #(
-      .VLEN(VLEN),
-      .LANES(LANES),
-      .BANKS(BANKS),
-      .ELEN(ELEN),
-      .NR(NR),
-      .NW(NW),
-      .UNDO_DEPTH(UNDO_DEPTH),
-      .NREGS(NREGS)
-  ) u_push_hazard (
-      .word(push_word),
-      .older(older[push_tag*NSLOT+:NSLOT]),
-      .vd_base(vd_base),
-      .closed(closed),
-      .op_en(op_en),
-      .op_base(op_base),
-      .op_ptr(op_ptr),
-      .op_hi(op_hi),
-      .dest_hit(push_waw),
-      .read_hit(push_war)
-  );
+  genvar gt;
+  generate
+    for (gt = 0; gt < NSLOT; gt = gt + 1) begin : g_push
+      wire [WORD_W-1:0] word;
+      wire waw;
+      wire war;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [BANK_W-1:0] bank;
+      wire [ROW_W-1:0] row;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-  wire push_clear = valid[push_tag] & ~push_waw & ~push_war & ~drain_hold[push_tag];
+      dvr_map #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_map (
+          .base_reg(vd_base[gt*REG_W+:REG_W]),
+          .group(push_group),
+          .word(word),
+          .bank(bank),
+          .row(row)
+      );
+
+      dvr_hazard #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_hazard (
+          .word(word),
+          .older(older[gt*NSLOT+:NSLOT]),
+          .vd_base(vd_base),
+          .closed(closed),
+          .op_en(op_en),
+          .op_base(op_base),
+          .op_ptr(op_ptr),
+          .op_hi(op_hi),
+          .dest_hit(waw),
+          .read_hit(war)
+      );
+
+      assign push_clear_tag[gt] = valid[gt] & ~waw & ~war & ~drain_hold[gt];
+    end
+  endgenerate
+
+  wire push_clear = push_clear_tag[push_tag];
 
   genvar ge;
   generate

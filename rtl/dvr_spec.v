@@ -440,9 +440,19 @@ module dvr_spec #(
   assign perf_iss_undo_stall = s_iss_valid & undo_dest & iss_clear & ~iss_room;
 
   // EXACT RESERVATION
-  // Body groups of the destination per sub-log, from the bank map of
-  // every group
+  // An aligned run of NSUB words holds one word of each sub-log, because the
+  // skew of the bank map only changes between runs, so a body adds at most
+  // one group per run to a sub-log. Each sub-log's count is then a popcount
+  // of one flag per run, and the late body bits only pass a select.
+  localparam integer SUB_LOG = $clog2(NSUB);
+  localparam integer RUN_LEAD = (WPR < NSUB) ? NSUB - WPR : 0;  // largest offset of group 0 in its run
+  localparam integer NRUN = (RUN_LEAD + NGRP - 1) / NSUB + 1;
+  localparam integer RUN_OFF_W = (SUB_LOG > 0) ? SUB_LOG : 1;
+
   wire [NGRP*BANK_W-1:0] group_bank;
+  reg [RUN_OFF_W-1:0] run_offset;  // word of group 0 within its run
+  reg [NGRP-1:0] group_carry;  // group sits one run further than its index says
+  reg [NRUN*NSUB*NGRP-1:0] run_select;
   reg [NSUB*UNDO_CNT_W-1:0] need;
   reg over;
 
@@ -474,20 +484,51 @@ module dvr_spec #(
     end
   endgenerate
 
-  always @* begin : p_need
+  // Run selects from the base register only
+  always @* begin : p_run_select
     integer g;
+    integer r;
+    integer s;
+    integer b;
+    reg [RUN_OFF_W:0] place_sum;
+    run_offset = {RUN_OFF_W{1'b0}};
+    for (b = WPR_LOG; b < SUB_LOG; b = b + 1) begin
+      run_offset[b] = s_iss_vd_reg[b-WPR_LOG];
+    end
+    for (g = 0; g < NGRP; g = g + 1) begin
+      place_sum = {1'b0, run_offset} + {1'b0, g[RUN_OFF_W-1:0]};
+      group_carry[g] = place_sum[RUN_OFF_W];
+    end
+    for (r = 0; r < NRUN; r = r + 1) begin
+      for (s = 0; s < NSUB; s = s + 1) begin
+        run_select[(r*NSUB+s)*NGRP+:NGRP] = {NGRP{1'b0}};
+        for (g = 0; g < NGRP; g = g + 1) begin
+          // Only groups within reach of the run are compared.
+          if (g + RUN_LEAD >= r * NSUB && g < (r + 1) * NSUB) begin
+            run_select[(r*NSUB+s)*NGRP+g] = ((g / NSUB) + group_carry[g] == r) &&
+                ((group_bank[g*BANK_W+:BANK_W] & SUB_MASK) == s[BANK_W-1:0]);
+          end
+        end
+      end
+    end
+  end
+
+  always @* begin : p_need
+    integer r;
     integer s;
     reg [UNDO_CNT_W-1:0] count;
     over = 1'b0;
     for (s = 0; s < NSUB; s = s + 1) begin
       count = {UNDO_CNT_W{1'b0}};
-      for (g = 0; g < NGRP; g = g + 1) begin
-        if (iss_vd_body[g] && (group_bank[g*BANK_W+:BANK_W] & SUB_MASK) == s[BANK_W-1:0]) begin
+      for (r = 0; r < NRUN; r = r + 1) begin
+        if (|(iss_vd_body & run_select[(r*NSUB+s)*NGRP+:NGRP])) begin
           count = count + COUNT_ONE;
         end
       end
       need[s*UNDO_CNT_W+:UNDO_CNT_W] = count;
-      if (count > SUB_FULL) begin
+      // No count exceeds NRUN, so the compare is left out where NRUN fits a
+      // sub-log.
+      if (NRUN > SUB_DEPTH && count > SUB_FULL) begin
         over = 1'b1;
       end
     end

@@ -126,6 +126,7 @@ module dvr_undo #(
   reg [UNDO_DEPTH*SHARE_W-1:0] entry_share_reg;  // which bank of the sub-log
   reg [UNDO_DEPTH*ROW_W-1:0] entry_row_reg;
   reg [UNDO_DEPTH*GRP_W-1:0] entry_group_reg;
+  reg [UNDO_DEPTH*TAG_W-1:0] entry_rank;  // tag less the last kill's tag
 
   // TAG STATE
   // A tag is open from its reservation to its commit or rollback. Reserved
@@ -208,6 +209,8 @@ module dvr_undo #(
   reg [NSUB-1:0] land_alloc;
   reg [NSUB*ENTRY_W-1:0] land_entry;
   reg [NSUB*WORD_BITS-1:0] land_data;
+  reg [NSUB*TAG_W-1:0] land_rank;
+  wire [TAG_W-1:0] rank_base = kill_valid ? kill_tag : kill_tag_reg;
 
   always @* begin : c_land
     integer s;
@@ -228,6 +231,7 @@ module dvr_undo #(
       land_pend[s] = land_valid_reg[s] & killed & ~(faulting & (group < kill_group));
       land_live[s] = land_valid_reg[s] & ~killed & open_reg[tag] & ~(cmt_valid & (cmt_tag == tag));
       land_part[s] = faulting & (group == kill_group);
+      land_rank[s*TAG_W+:TAG_W] = tag - rank_base;
 
       land_room[s] = 1'b0;
       for (i = SUB_DEPTH - 1; i >= 0; i = i - 1) begin
@@ -279,6 +283,16 @@ module dvr_undo #(
           entry_share_reg[ge*SHARE_W+:SHARE_W] <= land_share_reg[SUB*SHARE_W+:SHARE_W];
           entry_row_reg[ge*ROW_W+:ROW_W] <= land_row_reg[SUB*ROW_W+:ROW_W];
           entry_group_reg[ge*GRP_W+:GRP_W] <= land_group_reg[SUB*GRP_W+:GRP_W];
+        end
+      end
+
+      // The rank is kept in a flop and recounted at every kill, to keep the
+      // subtraction and the kill tag's fan-out off the drain pick.
+      always @(posedge clk) begin
+        if (alloc) begin
+          entry_rank[ge*TAG_W+:TAG_W] <= land_rank[SUB*TAG_W+:TAG_W];
+        end else if (kill_valid) begin
+          entry_rank[ge*TAG_W+:TAG_W] <= entry_tag_reg[ge*TAG_W+:TAG_W] - kill_tag;
         end
       end
     end
@@ -381,7 +395,6 @@ module dvr_undo #(
   // The entry offered stays pending until its restore is taken. Its byte
   // enables leave out the bytes that an older pending restore of the same
   // word writes later, so only the oldest saved value reaches the bank.
-  reg [UNDO_DEPTH*TAG_W-1:0] entry_rank;  // age among the rolled-back tags
   reg [NSUB*SHARE_W-1:0] out_share;
   reg [NSUB*ROW_W-1:0] out_row;
   reg [NSUB*TAG_W-1:0] out_rank;
@@ -395,10 +408,6 @@ module dvr_undo #(
     integer e;
     integer b;
     reg [LANE_BYTES-1:0] older_bytes;
-    for (e = 0; e < UNDO_DEPTH; e = e + 1) begin
-      entry_rank[e*TAG_W+:TAG_W] = entry_tag_reg[e*TAG_W+:TAG_W] - kill_tag_reg;
-    end
-
     out_share = {NSUB * SHARE_W{1'b0}};
     out_row   = {NSUB * ROW_W{1'b0}};
     out_rank  = {NSUB * TAG_W{1'b0}};

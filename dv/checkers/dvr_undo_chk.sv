@@ -348,6 +348,26 @@ module dvr_undo_chk #(
   a_drain_youngest_first :
   assert property (@(posedge clk) disable iff ($sampled(!rst_n)) order_broken == '0);
 
+  // A pending entry's rank is its tag less the tag of the last kill.
+  logic [TAG_W-1:0] last_kill_tag;
+  logic [UNDO_DEPTH-1:0] rank_broken;
+
+  always_ff @(posedge clk) begin
+    if (kill_valid) begin
+      last_kill_tag <= kill_tag;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < UNDO_DEPTH; e++) begin
+      rank_broken[e] = pend_reg[e] &&
+          rank_of(entry_rank, e) != TAG_W'(tag_of(entry_tag_reg, e) - last_kill_tag);
+    end
+  end
+
+  a_pending_rank :
+  assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rank_broken == '0);
+
   // Kills are taken only with the log drained, and every entry of a
   // rollback is pending from the cycle after the log's kill.
   a_drain_after_kill :

@@ -1445,7 +1445,9 @@ Rollback done (``rb_done``) comes one cycle after ``kill_valid``, when every
 entry of the rollback is pending, and ``rb_busy`` covers both cycles. From
 then on each sub-log reads one pending entry per cycle from its RAM, youngest
 tag first (the highest rank tag - T mod 8), and offers it to its bank in the
-next cycle. No entry is offered after a cycle in which a save of its bank is
+next cycle. Every entry keeps its rank in a flop, written at the landing and
+recounted at each kill, so the pick does not wait for the subtraction or the
+fan-out of the kill tag. No entry is offered after a cycle in which a save of its bank is
 picked, since a pick that wins has the bank's next write. The skip gates only
 the output stage, and the RAM read goes ahead, so it stays off the RAM's read
 enable. A restore is held until

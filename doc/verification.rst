@@ -535,6 +535,7 @@ dvr_lane_chk       bank rows in range, grants and accepts only on request,
 dvr_ram_chk        no unknown address or enable, addresses in range
 dvr_undo_chk       free bitmap and counts agree, one entry per (tag, group),
                    no save lost, drain youngest first in each sub-log,
+                   the rank of each pending entry against the last kill,
                    rollback done within its bound (bound in the unit test)
 =================  =========================================================
 

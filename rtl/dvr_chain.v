@@ -59,6 +59,9 @@ module dvr_chain #(
     rd_row,
     rd_age,
     rd_share,
+    rd_rival,
+    rd_first,
+    rd_bank_req,
     rd_grant,
     xl_tag,
     xl_opnd,
@@ -217,6 +220,9 @@ module dvr_chain #(
   output [NR*ROW_W-1:0] rd_row;
   output [NR*TAG_W-1:0] rd_age;
   output [NR*NR-1:0] rd_share;  // bit q of row p: port q reads p's word for another operand
+  output [NR*NR-1:0] rd_rival;  // bit q of row p: port q requests p's bank
+  output [NR*NR-1:0] rd_first;  // bit q of row p: q's age ranks ahead of p's
+  output [NR*BANKS-1:0] rd_bank_req;  // bit c of row p: port p requests bank c
   input [NR-1:0] rd_grant;
 
   // CROSS-LANE LOOKUP, RAW AND RELEASE
@@ -534,6 +540,46 @@ module dvr_chain #(
     end
   endgenerate
 
+  // PORT PAIRS
+  // The bank match and the age order of every two ports are worked out
+  // once here, so the lanes' arbiters compare nothing on the lookup. The
+  // age order comes from a table of tag pairs kept from head, so the tags
+  // only select it. Of two equal ages the lower port ranks ahead.
+  reg [NSLOT*NSLOT-1:0] rank_before;  // bit s of row t: tag s is older than tag t
+  reg [NR*NR-1:0] rd_same;  // bit q of row p: ports p and q name one bank
+  reg [NR*NR-1:0] rd_rival;
+  reg [NR*NR-1:0] rd_first;
+  reg [NR*BANKS-1:0] rd_bank_req;
+
+  always @* begin : p_rd_pairs
+    integer t;
+    integer s;
+    integer p;
+    integer q;
+    integer c;
+    for (t = 0; t < NSLOT; t = t + 1) begin
+      for (s = 0; s < NSLOT; s = s + 1) begin
+        rank_before[t*NSLOT+s] = rank[s*TAG_W+:TAG_W] < rank[t*TAG_W+:TAG_W];
+      end
+    end
+    for (p = 0; p < NR; p = p + 1) begin
+      for (q = 0; q < NR; q = q + 1) begin
+        rd_same[p*NR+q] = (q != p) && rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W];
+        rd_rival[p*NR+q] = rd_req[q] && rd_same[p*NR+q];
+        if (q < p) begin
+          rd_first[p*NR+q] = !rank_before[{rd_tag[q*TAG_W+:TAG_W], rd_tag[p*TAG_W+:TAG_W]}];
+        end else if (q > p) begin
+          rd_first[p*NR+q] = rank_before[{rd_tag[p*TAG_W+:TAG_W], rd_tag[q*TAG_W+:TAG_W]}];
+        end else begin
+          rd_first[p*NR+q] = 1'b0;
+        end
+      end
+      for (c = 0; c < BANKS; c = c + 1) begin
+        rd_bank_req[p*BANKS+c] = rd_req[p] && rd_bank[p*BANK_W+:BANK_W] == c[BANK_W-1:0];
+      end
+    end
+  end
+
   // SHARED WORDS
   // Ports that read one bank word for different operands can take one bank
   // read. A request whose operand a lower port also reads shares nothing,
@@ -555,8 +601,7 @@ module dvr_chain #(
     end
     for (p = 0; p < NR; p = p + 1) begin
       for (q = 0; q < NR; q = q + 1) begin
-        rd_share[p*NR+q] = (q != p) && !rd_twin[p] && !rd_twin[q] &&
-            rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W] &&
+        rd_share[p*NR+q] = rd_same[p*NR+q] && !rd_twin[p] && !rd_twin[q] &&
             rd_row[p*ROW_W+:ROW_W] == rd_row[q*ROW_W+:ROW_W] &&
             rd_op[p*OPS_W+:OPS_W] != rd_op[q*OPS_W+:OPS_W];
       end

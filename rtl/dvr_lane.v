@@ -18,6 +18,9 @@ module dvr_lane #(
     rd_row,
     rd_age,
     rd_share,
+    rd_rival,
+    rd_first,
+    rd_bank_req,
     rd_grant,
     resp_valid,
     resp_data,
@@ -98,6 +101,9 @@ module dvr_lane #(
   input wire [NR*ROW_W-1:0] rd_row;
   input wire [NR*TAG_W-1:0] rd_age;
   input wire [NR*NR-1:0] rd_share;
+  input wire [NR*NR-1:0] rd_rival;
+  input wire [NR*NR-1:0] rd_first;
+  input wire [NR*BANKS-1:0] rd_bank_req;
   output wire [NR-1:0] rd_grant;
   output wire [NR-1:0] resp_valid;
   output wire [NR*LANE_BITS-1:0] resp_data;
@@ -257,6 +263,9 @@ module dvr_lane #(
       .rd_row(rd_row),
       .rd_age(rd_age),
       .rd_share(rd_share),
+      .rd_rival(rd_rival),
+      .rd_first(rd_first),
+      .rd_bank_req(rd_bank_req),
       .rd_grant(rd_grant),
       .xl_req(xl_req),
       .xl_bank(xl_bank),

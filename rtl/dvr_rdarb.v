@@ -21,6 +21,9 @@ module dvr_rdarb #(
     rd_row,
     rd_age,
     rd_share,
+    rd_rival,
+    rd_first,
+    rd_bank_req,
     rd_grant,
     xl_req,
     xl_bank,
@@ -63,6 +66,9 @@ module dvr_rdarb #(
   input [NR*ROW_W-1:0] rd_row;
   input [NR*TAG_W-1:0] rd_age;
   input [NR*NR-1:0] rd_share;  // bit q of row p: port q reads p's word for another operand
+  input [NR*NR-1:0] rd_rival;  // bit q of row p: port q requests p's bank
+  input [NR*NR-1:0] rd_first;  // bit q of row p: q's age ranks ahead of p's
+  input [NR*BANKS-1:0] rd_bank_req;  // bit c of row p: port p requests bank c
   output [NR-1:0] rd_grant;
 
   input [XL_REQS-1:0] xl_req;
@@ -142,28 +148,24 @@ module dvr_rdarb #(
   // Bit q of row p is set when requester q wins over p on p's bank. The
   // cross-lane requests come first, since the two never name one bank.
   // Among ports the wait rank, then the age and then the port number
-  // decide, so every bank has one leading request.
+  // decide, so every bank has one leading request. The lookup hands over
+  // the bank matches and the age order of the ports, and a cross-lane
+  // bank, which comes from a flop, selects the port's bank request.
   reg [NREQ*NREQ-1:0] req_beaten;
 
   always @* begin : arbitrate
     integer p;
     integer q;
-    reg [TAG_W-1:0] age_p;
-    reg [TAG_W-1:0] age_q;
-    reg same_bank;
-    reg age_first;
+    reg [BANKS-1:0] bank_req;
     req_beaten = {NREQ * NREQ{1'b0}};
     for (p = 0; p < NR; p = p + 1) begin
-      age_p = rd_age[p*TAG_W+:TAG_W];
+      bank_req = rd_bank_req[p*BANKS+:BANKS];
       for (q = 0; q < NREQ; q = q + 1) begin
-        same_bank = req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W];
         if (q >= NR) begin
-          req_beaten[p*NREQ+q] = req_valid[q] && same_bank;
+          req_beaten[p*NREQ+q] = req_valid[q] && bank_req[req_bank[q*BANK_W+:BANK_W]];
         end else if (q != p) begin
-          age_q = rd_age[q*TAG_W+:TAG_W];
-          age_first = (q < p) ? age_q <= age_p : age_q < age_p;
-          req_beaten[p*NREQ+q] = req_valid[q] && same_bank &&
-              (wait_over[p*NR+q] || (wait_even[p*NR+q] && age_first));
+          req_beaten[p*NREQ+q] = rd_rival[p*NR+q] &&
+              (wait_over[p*NR+q] || (wait_even[p*NR+q] && rd_first[p*NR+q]));
         end
       end
     end
@@ -181,9 +183,14 @@ module dvr_rdarb #(
     integer c;
     for (c = 0; c < BANKS; c = c + 1) begin
       save_beaten[c] = 1'b0;
-      for (q = 0; q < NREQ; q = q + 1) begin
-        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
-            (q >= NR || urgent[q] || rd_age[q*TAG_W+:TAG_W] <= save_age[c*TAG_W+:TAG_W])) begin
+      for (q = 0; q < NR; q = q + 1) begin
+        if (rd_bank_req[q*BANKS+c] &&
+            (urgent[q] || rd_age[q*TAG_W+:TAG_W] <= save_age[c*TAG_W+:TAG_W])) begin
+          save_beaten[c] = 1'b1;
+        end
+      end
+      for (q = NR; q < NREQ; q = q + 1) begin
+        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0]) begin
           save_beaten[c] = 1'b1;
         end
       end
@@ -212,7 +219,7 @@ module dvr_rdarb #(
     end
     for (p = 0; p < NR; p = p + 1) begin
       port_grant[p] = rd_req[p] && |(port_lead & port_group[p*NR+:NR]) &&
-          !save_take[rd_bank[p*BANK_W+:BANK_W]];
+          !(|(save_take & rd_bank_req[p*BANKS+:BANKS]));
     end
   end
 
@@ -262,7 +269,11 @@ module dvr_rdarb #(
         integer p;
         s1_bank_row_next[b*ROW_W+:ROW_W] = {ROW_W{save_win[b]}} & save_row[b*ROW_W+:ROW_W];
         for (p = 0; p < NREQ; p = p + 1) begin
-          hit[p] = req_grant[p] && req_bank[p*BANK_W+:BANK_W] == BANK_ID;
+          if (p < NR) begin
+            hit[p] = req_grant[p] && rd_bank_req[p*BANKS+b];
+          end else begin
+            hit[p] = req_grant[p] && req_bank[p*BANK_W+:BANK_W] == BANK_ID;
+          end
           if (hit[p]) begin
             s1_bank_row_next[b*ROW_W+:ROW_W] = s1_bank_row_next[b*ROW_W+:ROW_W] |
                 req_row[p*ROW_W+:ROW_W];

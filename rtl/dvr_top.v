@@ -252,6 +252,9 @@ module dvr_top #(
   wire [NR*ROW_W-1:0] rd_row;
   wire [NR*TAG_W-1:0] rd_age;
   wire [NR*NR-1:0] rd_share;
+  wire [NR*NR-1:0] rd_rival;
+  wire [NR*NR-1:0] rd_first;
+  wire [NR*BANKS-1:0] rd_bank_req;
   wire [NW-1:0] wr_req;
   wire [NW*TAG_W-1:0] wr_tag;
   wire [NW*GRP_W-1:0] wr_group;
@@ -434,6 +437,9 @@ module dvr_top #(
       .rd_row(rd_row),
       .rd_age(rd_age),
       .rd_share(rd_share),
+      .rd_rival(rd_rival),
+      .rd_first(rd_first),
+      .rd_bank_req(rd_bank_req),
       .rd_grant(rd_grant),
       .xl_tag(s_xl_tag),
       .xl_opnd(s_xl_opnd),
@@ -565,6 +571,9 @@ module dvr_top #(
           .rd_row(rd_row),
           .rd_age(rd_age),
           .rd_share(rd_share),
+          .rd_rival(rd_rival),
+          .rd_first(rd_first),
+          .rd_bank_req(rd_bank_req),
           .rd_grant(lane_rd_grant[l*NR+:NR]),
           .resp_valid(lane_resp_valid[l*NR+:NR]),
           .resp_data(lane_resp_data),

@@ -17,6 +17,9 @@ module dvr_rdarb_chk #(
     rd_row,
     rd_age,
     rd_share,
+    rd_rival,
+    rd_first,
+    rd_bank_req,
     rd_grant,
     xl_req,
     xl_bank,
@@ -51,6 +54,9 @@ module dvr_rdarb_chk #(
   input logic [NR*ROW_W-1:0] rd_row;
   input logic [NR*TAG_W-1:0] rd_age;
   input logic [NR*NR-1:0] rd_share;
+  input logic [NR*NR-1:0] rd_rival;
+  input logic [NR*NR-1:0] rd_first;
+  input logic [NR*BANKS-1:0] rd_bank_req;
   input logic [NR-1:0] rd_grant;
   input logic [XL_REQS-1:0] xl_req;
   input logic [XL_REQS*BANK_W-1:0] xl_bank;
@@ -250,6 +256,25 @@ module dvr_rdarb_chk #(
 
     a_drop_at_once :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n)) rd_drop[p] |-> rd_grant[p]);
+
+    // The pair and bank flags agree with the ports' banks and ages
+    for (genvar q = 0; q < NR; q++) begin : g_pair
+      a_rival :
+      assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+          rd_rival[p*NR+q] == (p != q && rd_req[q] &&
+          rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W]));
+
+      a_first :
+      assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+          rd_first[p*NR+q] == (q < p ? rd_age[q*TAG_W+:TAG_W] <= rd_age[p*TAG_W+:TAG_W] :
+          q > p && rd_age[q*TAG_W+:TAG_W] < rd_age[p*TAG_W+:TAG_W]));
+    end
+
+    for (genvar c = 0; c < BANKS; c++) begin : g_bank_req
+      a_bank_req :
+      assert property (@(posedge clk) disable iff ($sampled(!rst_n))
+          rd_bank_req[p*BANKS+c] == (rd_req[p] && rd_bank[p*BANK_W+:BANK_W] == BANK_W'(c)));
+    end
 
     a_resp_latency :
     assert property (@(posedge clk) disable iff ($sampled(!rst_n))

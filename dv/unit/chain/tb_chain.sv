@@ -67,6 +67,9 @@ module tb #(
   logic [NR*ROW_W-1:0] rd_row;
   logic [NR*TAG_W-1:0] rd_age;
   logic [NR*NR-1:0] rd_share;
+  logic [NR*NR-1:0] rd_rival;
+  logic [NR*NR-1:0] rd_first;
+  logic [NR*BANKS-1:0] rd_bank_req;
   logic [NR-1:0] rd_grant;
   logic [TAG_W-1:0] xl_tag;
   logic [OPND_W-1:0] xl_opnd;
@@ -1782,6 +1785,27 @@ module tb #(
         if (rd_share[p*NR+q] !== expect_share)
           fail($sformatf("read ports %0d and %0d: rd_share %b, model %b", p, q,
                          rd_share[p*NR+q], expect_share));
+      end
+    end
+
+    // PORT PAIRS
+    // Bank matches and age order handed to the arbiters agree with the
+    // banks and ages of the ports.
+    for (int p = 0; p < NR; p++) begin
+      for (int q = 0; q < NR; q++) begin
+        bit expect_rival;
+        bit expect_first;
+        expect_rival = p != q && rd_req[q] &&
+            rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W];
+        if (q < p) expect_first = rd_age[q*TAG_W+:TAG_W] <= rd_age[p*TAG_W+:TAG_W];
+        else expect_first = q > p && rd_age[q*TAG_W+:TAG_W] < rd_age[p*TAG_W+:TAG_W];
+        if (rd_rival[p*NR+q] !== expect_rival || rd_first[p*NR+q] !== expect_first)
+          fail($sformatf("read ports %0d and %0d: rival %b first %b, expected %b %b", p, q,
+                         rd_rival[p*NR+q], rd_first[p*NR+q], expect_rival, expect_first));
+      end
+      for (int c = 0; c < BANKS; c++) begin
+        if (rd_bank_req[p*BANKS+c] !== (rd_req[p] && rd_bank[p*BANK_W+:BANK_W] == BANK_W'(c)))
+          fail($sformatf("read port %0d bank %0d: request %b", p, c, rd_bank_req[p*BANKS+c]));
       end
     end
 

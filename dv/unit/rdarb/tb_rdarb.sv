@@ -67,6 +67,9 @@ module tb #(
   logic [NR*ROW_W-1:0] rd_row = '0;
   logic [NR*TAG_W-1:0] rd_age = '0;
   logic [NR*NR-1:0] rd_share;
+  logic [NR*NR-1:0] rd_rival;
+  logic [NR*NR-1:0] rd_first;
+  logic [NR*BANKS-1:0] rd_bank_req;
   logic [NR-1:0] rd_grant;
   logic [XL_REQS-1:0] xl_req = '0;
   logic [XL_REQS*BANK_W-1:0] xl_bank = '0;
@@ -107,6 +110,9 @@ module tb #(
       .rd_row(rd_row),
       .rd_age(rd_age),
       .rd_share(rd_share),
+      .rd_rival(rd_rival),
+      .rd_first(rd_first),
+      .rd_bank_req(rd_bank_req),
       .rd_grant(rd_grant),
       .xl_req(xl_req),
       .xl_bank(xl_bank),
@@ -150,6 +156,22 @@ module tb #(
         rd_share[p*NR+q] = p != q && !rd_twin[p] && !rd_twin[q] &&
             rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W] &&
             rd_row[p*ROW_W+:ROW_W] == rd_row[q*ROW_W+:ROW_W] && rd_operand[p] != rd_operand[q];
+      end
+    end
+  end
+
+  // PORT PAIRS
+  // Bank matches and age order of every two ports, as the lookup hands them over
+  always_comb begin
+    for (int p = 0; p < NR; p++) begin
+      for (int q = 0; q < NR; q++) begin
+        rd_rival[p*NR+q] = p != q && rd_req[q] &&
+            rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W];
+        if (q < p) rd_first[p*NR+q] = rd_age[q*TAG_W+:TAG_W] <= rd_age[p*TAG_W+:TAG_W];
+        else rd_first[p*NR+q] = q > p && rd_age[q*TAG_W+:TAG_W] < rd_age[p*TAG_W+:TAG_W];
+      end
+      for (int c = 0; c < BANKS; c++) begin
+        rd_bank_req[p*BANKS+c] = rd_req[p] && rd_bank[p*BANK_W+:BANK_W] == BANK_W'(c);
       end
     end
   end

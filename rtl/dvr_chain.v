@@ -159,7 +159,6 @@ module dvr_chain #(
   localparam integer OPS_W = TAG_W + OPND_W;
   localparam integer BYTE_W = VL_W + 3;
   localparam integer NSRC_ISS = 4;  // issue checks run on vs1, vs2, vs3 and the mask
-  localparam [GRP_W-1:0] GRP_TWO = 2;
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
   localparam integer QCNT_W = $clog2(WQ_DEPTH + 1);
@@ -373,8 +372,6 @@ module dvr_chain #(
   wire [NOPS*EMUL_W-1:0] op_emul_reg;
   wire [NOPS*FRAC_W-1:0] op_frac_reg;
   wire [NOPS*PTR_W-1:0] op_war_ptr;  // lowest group held against younger writers
-  wire [NSLOT-1:0] seg_on;  // vs3 has more than one field
-  wire [NSLOT*GRP_W-1:0] seg_after;  // vs3 group two reads ahead
 
   // Operands that hold younger writers of their groups. A cross-lane
   // operand spans its whole register group with the pointer at 0.
@@ -455,9 +452,6 @@ module dvr_chain #(
   // The flags that decide a request are gathered per operand from flops,
   // so each port selects one bit of them.
   wire [NR-1:0] rd_take = rd_grant & rd_req & ~rd_late;
-  wire [NR*WORD_W-1:0] rd_after_word;
-  wire [NR*BANK_W-1:0] rd_after_bank;
-  wire [NR*ROW_W-1:0] rd_after_row;
   wire [NR*NOPS-1:0] rd_take_op;  // port p: one-hot operand granted
   wire [NR*OPS_W-1:0] rd_op;
   reg [NOPS-1:0] op_known;  // slot in flight and operand declared
@@ -481,14 +475,15 @@ module dvr_chain #(
       wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
       wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
       wire at_end = op_end_reg[op];
-      wire [GRP_W-1:0] after;
+      wire lookup = rst_n & rd_valid[gp];
+      wire known = op_known[op];
       reg [ERR_W-1:0] code;
       reg [ERR_W-1:0] late_code;
 
       always @* begin
         if (!valid_reg[tag]) begin
           code = ERR_NOTAG;
-        end else if (!op_en_reg[op]) begin
+        end else if (!known) begin
           code = ERR_OPERAND;
         end else begin
           code = ERR_NONE;
@@ -502,30 +497,6 @@ module dvr_chain #(
           late_code = ERR_NONE;
         end
       end
-
-      dvr_map #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_after (
-          .base_reg(op_base_reg[op*REG_W+:REG_W]),
-          .group(after),
-          .word(rd_after_word[gp*WORD_W+:WORD_W]),
-          .bank(rd_after_bank[gp*BANK_W+:BANK_W]),
-          .row(rd_after_row[gp*ROW_W+:ROW_W])
-      );
-
-      // A segment operand's next groups run across its fields.
-      assign after = ((rd_opnd[gp*OPND_W+:OPND_W] == OPND_VS3) && seg_on[tag]) ?
-          seg_after[tag*GRP_W+:GRP_W] : group + GRP_TWO;
-
-      wire lookup = rst_n & rd_valid[gp];
-      wire known = op_known[op];
 
       assign rd_op[gp*OPS_W+:OPS_W] = op;
       assign rd_req[gp] = lookup & op_go[op];
@@ -1116,9 +1087,6 @@ module dvr_chain #(
       .iss_word(iss_word),
       .ready_issue(ready_issue),
       .rd_take_op(rd_take_op),
-      .rd_after_word(rd_after_word),
-      .rd_after_bank(rd_after_bank),
-      .rd_after_row(rd_after_row),
       .ready_stay(ready_stay),
       .ready_take(ready_take),
       .wr_tag(wr_tag),
@@ -1164,9 +1132,7 @@ module dvr_chain #(
       .op_eew_reg(op_eew_reg),
       .op_emul_reg(op_emul_reg),
       .op_frac_reg(op_frac_reg),
-      .op_war_ptr(op_war_ptr),
-      .seg_on(seg_on),
-      .seg_after(seg_after)
+      .op_war_ptr(op_war_ptr)
   );
 
   // COMMIT

@@ -44,9 +44,6 @@ module dvr_slots #(
     iss_word,
     ready_issue,
     rd_take_op,
-    rd_after_word,
-    rd_after_bank,
-    rd_after_row,
     ready_stay,
     ready_take,
     wr_tag,
@@ -92,9 +89,7 @@ module dvr_slots #(
     op_eew_reg,
     op_emul_reg,
     op_frac_reg,
-    op_war_ptr,
-    seg_on,
-    seg_after
+    op_war_ptr
 );
   `include "dvr_defs.vh"
 
@@ -107,6 +102,7 @@ module dvr_slots #(
   localparam integer NBODY = NSRC_ISS + 1;  // and the destination
   localparam [VL_W-1:0] VLEN_VL = VLEN[VL_W-1:0];
   localparam [PTR_W-1:0] PTR_ONE = {{(PTR_W - 1) {1'b0}}, 1'b1};
+  localparam [GRP_W-1:0] GRP_TWO = 2;
   localparam [BYTE_W-1:0] BYTE_ONE = 1;
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
@@ -150,9 +146,6 @@ module dvr_slots #(
 
   // READ TAKES
   input [NR*NOPS-1:0] rd_take_op;
-  input [NR*WORD_W-1:0] rd_after_word;
-  input [NR*BANK_W-1:0] rd_after_bank;
-  input [NR*ROW_W-1:0] rd_after_row;
   input [NOPS-1:0] ready_stay;
   input [NOPS-1:0] ready_take;
 
@@ -209,8 +202,6 @@ module dvr_slots #(
 
   // SEGMENT READS
   output [NOPS*PTR_W-1:0] op_war_ptr;  // lowest group still held against younger writers
-  output [NSLOT-1:0] seg_on;  // vs3 has more than one field
-  output [NSLOT*GRP_W-1:0] seg_after;  // vs3 group two reads ahead
 
   // DESTINATIONS
   reg [NSLOT-1:0] vd_en_reg;
@@ -252,6 +243,7 @@ module dvr_slots #(
   reg [NSLOT*PTR_W-1:0] seg_war_reg;
 
   genvar go;
+  genvar gi;
 
   // EMUL CODE
   // Fractions, the mask layout and element 0 take one register.
@@ -507,29 +499,21 @@ module dvr_slots #(
   endgenerate
 
   // READ GRANT SELECT
-  // An operand is granted on one port at most, so the port's maps are
-  // picked with an AND-OR rather than a priority chain.
+  // An operand is granted on one port at most. A read is taken only at its
+  // operand's next group, so the map of the group two reads ahead is formed
+  // for every operand from the flops, and a grant only selects it.
   reg [NOPS-1:0] op_take;
-  reg [NOPS*WORD_W-1:0] op_take_word;
-  reg [NOPS*BANK_W-1:0] op_take_bank;
-  reg [NOPS*ROW_W-1:0] op_take_row;
+  wire [NOPS*WORD_W-1:0] op_take_word;
+  wire [NOPS*BANK_W-1:0] op_take_bank;
+  wire [NOPS*ROW_W-1:0] op_take_row;
 
   always @* begin : p_take
     integer i;
     integer p;
     op_take = {NOPS{1'b0}};
-    op_take_word = {NOPS * WORD_W{1'b0}};
-    op_take_bank = {NOPS * BANK_W{1'b0}};
-    op_take_row = {NOPS * ROW_W{1'b0}};
     for (i = 0; i < NOPS; i = i + 1) begin
       for (p = 0; p < NR; p = p + 1) begin
         op_take[i] = op_take[i] | rd_take_op[p*NOPS+i];
-        op_take_word[i*WORD_W+:WORD_W] = op_take_word[i*WORD_W+:WORD_W] |
-            ({WORD_W{rd_take_op[p*NOPS+i]}} & rd_after_word[p*WORD_W+:WORD_W]);
-        op_take_bank[i*BANK_W+:BANK_W] = op_take_bank[i*BANK_W+:BANK_W] |
-            ({BANK_W{rd_take_op[p*NOPS+i]}} & rd_after_bank[p*BANK_W+:BANK_W]);
-        op_take_row[i*ROW_W+:ROW_W] = op_take_row[i*ROW_W+:ROW_W] |
-            ({ROW_W{rd_take_op[p*NOPS+i]}} & rd_after_row[p*ROW_W+:ROW_W]);
       end
     end
   end
@@ -637,6 +621,38 @@ module dvr_slots #(
       end
     end
   end
+
+  // MAPS TWO READS AHEAD
+  // A segment operand's next groups run across its fields.
+  generate
+    for (gi = 0; gi < NOPS; gi = gi + 1) begin : g_take_map
+      wire [GRP_W-1:0] next = op_ptr_reg[gi*PTR_W+:GRP_W];
+      wire [GRP_W-1:0] after;
+
+      if (gi % NOPND == SEG_OPND) begin : g_field
+        assign after = seg_on[gi/NOPND] ? seg_after[(gi/NOPND)*GRP_W+:GRP_W] : next + GRP_TWO;
+      end else begin : g_plain
+        assign after = next + GRP_TWO;
+      end
+
+      dvr_map #(
+          .VLEN(VLEN),
+          .LANES(LANES),
+          .BANKS(BANKS),
+          .ELEN(ELEN),
+          .NR(NR),
+          .NW(NW),
+          .UNDO_DEPTH(UNDO_DEPTH),
+          .NREGS(NREGS)
+      ) u_take (
+          .base_reg(op_base_reg[gi*REG_W+:REG_W]),
+          .group(after),
+          .word(op_take_word[gi*WORD_W+:WORD_W]),
+          .bank(op_take_bank[gi*BANK_W+:BANK_W]),
+          .row(op_take_row[gi*ROW_W+:ROW_W])
+      );
+    end
+  endgenerate
 
   always @* begin : p_next
     integer p;

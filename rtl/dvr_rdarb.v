@@ -174,18 +174,30 @@ module dvr_rdarb #(
   // SAVES
   // A save ranks as a port that has not waited and comes after every port,
   // so it loses every tie and never beats an urgent request. It beats the
-  // leading port of its bank exactly when it beats every port there, so it
-  // is applied to the grants last and keeps the late save requests short.
+  // leading port of its bank exactly when it beats every port there, so
+  // each port is ranked against the save of its own bank beside the
+  // arbitration, and only a lead the save does not outrank grants.
+  reg [NR*BANKS-1:0] save_ahead;  // bit c of row p: p ranks ahead of bank c's save
+  reg [NR-1:0] save_over;  // a save on the port's bank outranks it
   reg [BANKS-1:0] save_beaten;
 
   always @* begin : save_rank
     integer q;
     integer c;
+    for (q = 0; q < NR; q = q + 1) begin
+      save_over[q] = 1'b0;
+      for (c = 0; c < BANKS; c = c + 1) begin
+        save_ahead[q*BANKS+c] = urgent[q] ||
+            rd_age[q*TAG_W+:TAG_W] <= save_age[c*TAG_W+:TAG_W];
+        if (rd_bank_req[q*BANKS+c] && save_req[c] && !save_ahead[q*BANKS+c]) begin
+          save_over[q] = 1'b1;
+        end
+      end
+    end
     for (c = 0; c < BANKS; c = c + 1) begin
       save_beaten[c] = 1'b0;
       for (q = 0; q < NR; q = q + 1) begin
-        if (rd_bank_req[q*BANKS+c] &&
-            (urgent[q] || rd_age[q*TAG_W+:TAG_W] <= save_age[c*TAG_W+:TAG_W])) begin
+        if (rd_bank_req[q*BANKS+c] && save_ahead[q*BANKS+c]) begin
           save_beaten[c] = 1'b1;
         end
       end
@@ -202,8 +214,7 @@ module dvr_rdarb #(
   // SHARED READS
   // A port is granted when the leading request of its bank is the port
   // itself or a port that rd_share marks as reading its word for another
-  // operand. The lead needs no save term, since a save that wins the bank
-  // clears every port grant there last.
+  // operand, and the bank's save does not outrank that lead.
   reg [NR-1:0] port_lead;
   reg [NR*NR-1:0] port_group;  // bit q of row p: port q's lead grants p
   reg [NR-1:0] port_grant;
@@ -218,8 +229,7 @@ module dvr_rdarb #(
       end
     end
     for (p = 0; p < NR; p = p + 1) begin
-      port_grant[p] = rd_req[p] && |(port_lead & port_group[p*NR+:NR]) &&
-          !(|(save_take & rd_bank_req[p*BANKS+:BANKS]));
+      port_grant[p] = rd_req[p] && |(port_lead & ~save_over & port_group[p*NR+:NR]);
     end
   end
 

@@ -471,14 +471,23 @@ module dvr_chain #(
       wire [OPS_W-1:0] op = {tag, rd_opnd[gp*OPND_W+:OPND_W]};
       wire [GRP_W-1:0] group = rd_group[gp*GRP_W+:GRP_W];
       wire [PTR_W-1:0] group_wide = {1'b0, group};
-      wire [PTR_W-1:0] lo = op_lo_reg[op*PTR_W+:PTR_W];
-      wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
-      wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
-      wire at_end = op_end_reg[op];
       wire lookup = rst_n & rd_valid[gp];
       wire known = op_known[op];
+      reg [NOPS-1:0] in_body;  // group in the operand's body, which is not read to its end
+      reg [NOPS-1:0] at_ptr;  // group is the operand's next one
       reg [ERR_W-1:0] code;
       reg [ERR_W-1:0] late_code;
+
+      // The group is checked against every operand, and the lookup selects
+      // two answers rather than three pointers.
+      always @* begin : p_group
+        integer i;
+        for (i = 0; i < NOPS; i = i + 1) begin
+          in_body[i] = (group_wide >= op_lo_reg[i*PTR_W+:PTR_W]) &&
+              (group_wide < op_hi_reg[i*PTR_W+:PTR_W]) && !op_end_reg[i];
+          at_ptr[i] = group_wide == op_ptr_reg[i*PTR_W+:PTR_W];
+        end
+      end
 
       always @* begin
         if (!valid_reg[tag]) begin
@@ -489,9 +498,9 @@ module dvr_chain #(
           code = ERR_NONE;
         end
 
-        if ((group_wide < lo) || (group_wide >= hi) || at_end) begin
+        if (!in_body[op]) begin
           late_code = ERR_RANGE;
-        end else if (group_wide != ptr) begin
+        end else if (!at_ptr[op]) begin
           late_code = ERR_ORDER;
         end else begin
           late_code = ERR_NONE;

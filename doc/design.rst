@@ -97,7 +97,9 @@ operand select of flops, the bank, the RAW flag and the per-bank priority.
 
 Only ERR_NOTAG and ERR_OPERAND, which are flag lookups, refuse a read at once
 (``rd_drop``), and such a read is granted in its first cycle. The group,
-range and order compares run beside the arbitration. A read that names
+range and order compares run beside the arbitration. Each port compares its
+group with the body and pointer of every operand, and the lookup selects the
+two answers, so the operand select of a port steers few bits. A read that names
 another group than its operand's next one, or an operand read to its end,
 is arbitrated as a read of the next group (``rd_late``). It waits for that
 group's RAW flag, or for nothing at the end of the body, and for its bank,
@@ -140,6 +142,14 @@ exactly when it closes the group of s that holds that word.
    The ports that ``rd_share`` marks as reading the winning port's word are
    granted with it. A refused request (``rd_drop``) is granted at once and
    takes no bank.
+
+   The lookup hands every lane the pair flags of the ports: which ports
+   request the bank of each port (``rd_rival``), the age order of every two
+   ports with ties to the lower port (``rd_first``), and each port's bank
+   request as a one-hot vector (``rd_bank_req``). The age order is selected
+   by the two tags from a table kept from head. The lanes repeat the
+   arbitration without a bank or age compare of their own, so the operand
+   select does not fan out into a compare per requester pair in every lane.
 2. Bank read (t + 1). The granted row is read from the bank, whose output is
    registered, and ``dvr_wrbuf`` returns the byte overlay of every queued
    write to that row, merged in queue order. The overlay is registered.
@@ -177,8 +187,9 @@ two requests, beside the arbitration. Each bank's leading port is found as
 before, and a port is granted when the lead is the port itself or one of
 its partners, which adds an AND-OR after the arbitration. A save beats the
 leading port of its bank exactly when it beats every port there, so the
-lead is found without the saves, and the save request, which arrives late
-from the write queues, enters each port's grant in its last AND.
+lead is found without the saves. Each port is ranked against the save of
+its own bank beside the arbitration, and a lead that the save outranks
+grants no port.
 
 Write path
 ----------
@@ -667,10 +678,10 @@ vs3 keeps its field, its group inside the field and the field step in flops
 beside its pointer. A grant moves the pointer to the same group of the next
 field, or, from the last field, to the next group of field 0. The state after
 a grant is formed from these flops every cycle, so the grant only selects it,
-as it does the pointer plus one of other operands. The group two
-reads ahead, which the read port maps for ``op_after_word``, is computed
-from these flops and selected by the request, so the port no longer adds 2
-for a segment operand. The end flag follows the pointer as before, because
+as it does the pointer plus one of other operands. A read is taken only at
+its operand's next group, so ``dvr_slots`` maps the group two reads ahead of
+every operand from these flops (``op_after_word`` and its bank and row), and
+a grant selects the map. The read ports add no group arithmetic. The end flag follows the pointer as before, because
 the last read of a segment operand is the only one at the end of its span.
 ``op_end_reg`` now also holds while the pointer stays, since the pointer
 itself returns to field 0 after the last read.
@@ -958,6 +969,12 @@ rd_age                out   NR x 3             age rank of the tag
 rd_share              out   NR x NR            bit q of row p: port q reads
                                                port p's word for another
                                                operand
+rd_rival              out   NR x NR            bit q of row p: port q requests
+                                               port p's bank
+rd_first              out   NR x NR            bit q of row p: port q's age
+                                               ranks ahead of port p's
+rd_bank_req           out   NR x BANKS         bit c of row p: port p requests
+                                               bank c
 rd_grant              in    NR                 lane 0's grants (rd_req or
                                                rd_drop)
 xl_tag                in    3                  top's s_xl_tag
@@ -1191,6 +1208,9 @@ rd_bank               in    NR x BANK_W
 rd_row                in    NR x ROW_W
 rd_age                in    NR x 3
 rd_share              in    NR x NR          same-word port pairs
+rd_rival              in    NR x NR          same-bank requests
+rd_first              in    NR x NR          age order of port pairs
+rd_bank_req           in    NR x BANKS       one-hot bank requests
 rd_grant              out   NR               grants, stage 1
 xl_req                in    2                from dvr_xlane, requesters NR and
                                              NR + 1

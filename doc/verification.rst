@@ -516,7 +516,9 @@ dvr_chain_chk      tags in order, head and window, retire only when
                    return leaves only with its flag set
 dvr_rdarb_chk      one winner per bank, priority order, 2 x NR bound,
                    response latency, every port marked as reading the
-                   winner's word granted with it and given the same data
+                   winner's word granted with it and given the same data,
+                   port pair and bank request flags that agree with the
+                   ports' banks and ages
 dvr_wrbuf_chk      queue bounds, one accept per bank, arrival order within a
                    (tag, group), the oldest-tag nominee of each bank among
                    the entries eligible the cycle before, a flag only on an

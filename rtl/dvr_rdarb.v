@@ -145,26 +145,34 @@ module dvr_rdarb #(
   end
 
   // ARBITRATION
-  // Bit q of row p is set when requester q wins over p on p's bank. The
+  // Bit q of row p is set when port q wins over p on p's bank. The
   // cross-lane requests come first, since the two never name one bank.
   // Among ports the wait rank, then the age and then the port number
   // decide, so every bank has one leading request. The lookup hands over
-  // the bank matches and the age order of the ports, and a cross-lane
-  // bank, which comes from a flop, selects the port's bank request.
-  reg [NREQ*NREQ-1:0] req_beaten;
+  // the bank matches and the age order of the ports. The cross-lane banks
+  // come from flops and are decoded before the port requests arrive.
+  reg [NR*NR-1:0] port_beaten;
+  reg [BANKS-1:0] xl_bank_on;  // a cross-lane request names the bank
+  reg [NR-1:0] xl_over;  // a cross-lane request takes the port's bank
 
   always @* begin : arbitrate
     integer p;
     integer q;
-    reg [BANKS-1:0] bank_req;
-    req_beaten = {NREQ * NREQ{1'b0}};
+    integer c;
+    for (c = 0; c < BANKS; c = c + 1) begin
+      xl_bank_on[c] = 1'b0;
+      for (q = NR; q < NREQ; q = q + 1) begin
+        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0]) begin
+          xl_bank_on[c] = 1'b1;
+        end
+      end
+    end
+    port_beaten = {NR * NR{1'b0}};
     for (p = 0; p < NR; p = p + 1) begin
-      bank_req = rd_bank_req[p*BANKS+:BANKS];
-      for (q = 0; q < NREQ; q = q + 1) begin
-        if (q >= NR) begin
-          req_beaten[p*NREQ+q] = req_valid[q] && bank_req[req_bank[q*BANK_W+:BANK_W]];
-        end else if (q != p) begin
-          req_beaten[p*NREQ+q] = rd_rival[p*NR+q] &&
+      xl_over[p] = |(rd_bank_req[p*BANKS+:BANKS] & xl_bank_on);
+      for (q = 0; q < NR; q = q + 1) begin
+        if (q != p) begin
+          port_beaten[p*NR+q] = rd_rival[p*NR+q] &&
               (wait_over[p*NR+q] || (wait_even[p*NR+q] && rd_first[p*NR+q]));
         end
       end
@@ -201,10 +209,8 @@ module dvr_rdarb #(
           save_beaten[c] = 1'b1;
         end
       end
-      for (q = NR; q < NREQ; q = q + 1) begin
-        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0]) begin
-          save_beaten[c] = 1'b1;
-        end
+      if (xl_bank_on[c]) begin
+        save_beaten[c] = 1'b1;
       end
     end
   end
@@ -223,7 +229,7 @@ module dvr_rdarb #(
     integer p;
     integer q;
     for (p = 0; p < NR; p = p + 1) begin
-      port_lead[p] = rd_req[p] && !(|req_beaten[p*NREQ+:NREQ]);
+      port_lead[p] = rd_req[p] && !xl_over[p] && !(|port_beaten[p*NR+:NR]);
       for (q = 0; q < NR; q = q + 1) begin
         port_group[p*NR+q] = (q == p) || rd_share[p*NR+q];
       end

@@ -522,34 +522,25 @@ module dvr_chain #(
 
   // PORT PAIRS
   // The bank match and the age order of every two ports are worked out
-  // once here, so the lanes' arbiters compare nothing on the lookup. The
-  // age order comes from a table of tag pairs kept from head, so the tags
-  // only select it. Of two equal ages the lower port ranks ahead.
-  reg [NSLOT*NSLOT-1:0] rank_before;  // bit s of row t: tag s is older than tag t
+  // once here, so the lanes' arbiters compare nothing on the lookup. Of two
+  // equal ages the lower port ranks ahead.
   reg [NR*NR-1:0] rd_same;  // bit q of row p: ports p and q name one bank
   reg [NR*NR-1:0] rd_rival;
   reg [NR*NR-1:0] rd_first;
   reg [NR*BANKS-1:0] rd_bank_req;
 
   always @* begin : p_rd_pairs
-    integer t;
-    integer s;
     integer p;
     integer q;
     integer c;
-    for (t = 0; t < NSLOT; t = t + 1) begin
-      for (s = 0; s < NSLOT; s = s + 1) begin
-        rank_before[t*NSLOT+s] = rank[s*TAG_W+:TAG_W] < rank[t*TAG_W+:TAG_W];
-      end
-    end
     for (p = 0; p < NR; p = p + 1) begin
       for (q = 0; q < NR; q = q + 1) begin
         rd_same[p*NR+q] = (q != p) && rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W];
         rd_rival[p*NR+q] = rd_req[q] && rd_same[p*NR+q];
         if (q < p) begin
-          rd_first[p*NR+q] = !rank_before[{rd_tag[q*TAG_W+:TAG_W], rd_tag[p*TAG_W+:TAG_W]}];
+          rd_first[p*NR+q] = rd_age[q*TAG_W+:TAG_W] <= rd_age[p*TAG_W+:TAG_W];
         end else if (q > p) begin
-          rd_first[p*NR+q] = rank_before[{rd_tag[p*TAG_W+:TAG_W], rd_tag[q*TAG_W+:TAG_W]}];
+          rd_first[p*NR+q] = rd_age[q*TAG_W+:TAG_W] < rd_age[p*TAG_W+:TAG_W];
         end else begin
           rd_first[p*NR+q] = 1'b0;
         end

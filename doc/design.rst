@@ -146,8 +146,7 @@ exactly when it closes the group of s that holds that word.
    The lookup hands every lane the pair flags of the ports: which ports
    request the bank of each port (``rd_rival``), the age order of every two
    ports with ties to the lower port (``rd_first``), and each port's bank
-   request as a one-hot vector (``rd_bank_req``). The age order is selected
-   by the two tags from a table kept from head. The lanes repeat the
+   request as a one-hot vector (``rd_bank_req``). The lanes repeat the
    arbitration without a bank or age compare of their own, so the operand
    select does not fan out into a compare per requester pair in every lane.
 2. Bank read (t + 1). The granted row is read from the bank, whose output is

@@ -59,6 +59,9 @@ module dvr_chain #(
     rd_row,
     rd_age,
     rd_share,
+    rd_rival,
+    rd_first,
+    rd_bank_req,
     rd_grant,
     xl_tag,
     xl_opnd,
@@ -156,7 +159,6 @@ module dvr_chain #(
   localparam integer OPS_W = TAG_W + OPND_W;
   localparam integer BYTE_W = VL_W + 3;
   localparam integer NSRC_ISS = 4;  // issue checks run on vs1, vs2, vs3 and the mask
-  localparam [GRP_W-1:0] GRP_TWO = 2;
   localparam integer EMUL_W = 2;  // log2 of the registers in a group
   localparam integer FRAC_W = 2;  // log2 of 1 / EMUL for a fraction
   localparam integer QCNT_W = $clog2(WQ_DEPTH + 1);
@@ -217,6 +219,9 @@ module dvr_chain #(
   output [NR*ROW_W-1:0] rd_row;
   output [NR*TAG_W-1:0] rd_age;
   output [NR*NR-1:0] rd_share;  // bit q of row p: port q reads p's word for another operand
+  output [NR*NR-1:0] rd_rival;  // bit q of row p: port q requests p's bank
+  output [NR*NR-1:0] rd_first;  // bit q of row p: q's age ranks ahead of p's
+  output [NR*BANKS-1:0] rd_bank_req;  // bit c of row p: port p requests bank c
   input [NR-1:0] rd_grant;
 
   // CROSS-LANE LOOKUP, RAW AND RELEASE
@@ -367,8 +372,6 @@ module dvr_chain #(
   wire [NOPS*EMUL_W-1:0] op_emul_reg;
   wire [NOPS*FRAC_W-1:0] op_frac_reg;
   wire [NOPS*PTR_W-1:0] op_war_ptr;  // lowest group held against younger writers
-  wire [NSLOT-1:0] seg_on;  // vs3 has more than one field
-  wire [NSLOT*GRP_W-1:0] seg_after;  // vs3 group two reads ahead
 
   // Operands that hold younger writers of their groups. A cross-lane
   // operand spans its whole register group with the pointer at 0.
@@ -449,9 +452,6 @@ module dvr_chain #(
   // The flags that decide a request are gathered per operand from flops,
   // so each port selects one bit of them.
   wire [NR-1:0] rd_take = rd_grant & rd_req & ~rd_late;
-  wire [NR*WORD_W-1:0] rd_after_word;
-  wire [NR*BANK_W-1:0] rd_after_bank;
-  wire [NR*ROW_W-1:0] rd_after_row;
   wire [NR*NOPS-1:0] rd_take_op;  // port p: one-hot operand granted
   wire [NR*OPS_W-1:0] rd_op;
   reg [NOPS-1:0] op_known;  // slot in flight and operand declared
@@ -471,55 +471,41 @@ module dvr_chain #(
       wire [OPS_W-1:0] op = {tag, rd_opnd[gp*OPND_W+:OPND_W]};
       wire [GRP_W-1:0] group = rd_group[gp*GRP_W+:GRP_W];
       wire [PTR_W-1:0] group_wide = {1'b0, group};
-      wire [PTR_W-1:0] lo = op_lo_reg[op*PTR_W+:PTR_W];
-      wire [PTR_W-1:0] hi = op_hi_reg[op*PTR_W+:PTR_W];
-      wire [PTR_W-1:0] ptr = op_ptr_reg[op*PTR_W+:PTR_W];
-      wire at_end = op_end_reg[op];
-      wire [GRP_W-1:0] after;
+      wire lookup = rst_n & rd_valid[gp];
+      wire known = op_known[op];
+      reg [NOPS-1:0] in_body;  // group in the operand's body, which is not read to its end
+      reg [NOPS-1:0] at_ptr;  // group is the operand's next one
       reg [ERR_W-1:0] code;
       reg [ERR_W-1:0] late_code;
+
+      // The group is checked against every operand, and the lookup selects
+      // two answers rather than three pointers.
+      always @* begin : p_group
+        integer i;
+        for (i = 0; i < NOPS; i = i + 1) begin
+          in_body[i] = (group_wide >= op_lo_reg[i*PTR_W+:PTR_W]) &&
+              (group_wide < op_hi_reg[i*PTR_W+:PTR_W]) && !op_end_reg[i];
+          at_ptr[i] = group_wide == op_ptr_reg[i*PTR_W+:PTR_W];
+        end
+      end
 
       always @* begin
         if (!valid_reg[tag]) begin
           code = ERR_NOTAG;
-        end else if (!op_en_reg[op]) begin
+        end else if (!known) begin
           code = ERR_OPERAND;
         end else begin
           code = ERR_NONE;
         end
 
-        if ((group_wide < lo) || (group_wide >= hi) || at_end) begin
+        if (!in_body[op]) begin
           late_code = ERR_RANGE;
-        end else if (group_wide != ptr) begin
+        end else if (!at_ptr[op]) begin
           late_code = ERR_ORDER;
         end else begin
           late_code = ERR_NONE;
         end
       end
-
-      dvr_map #(
-          .VLEN(VLEN),
-          .LANES(LANES),
-          .BANKS(BANKS),
-          .ELEN(ELEN),
-          .NR(NR),
-          .NW(NW),
-          .UNDO_DEPTH(UNDO_DEPTH),
-          .NREGS(NREGS)
-      ) u_after (
-          .base_reg(op_base_reg[op*REG_W+:REG_W]),
-          .group(after),
-          .word(rd_after_word[gp*WORD_W+:WORD_W]),
-          .bank(rd_after_bank[gp*BANK_W+:BANK_W]),
-          .row(rd_after_row[gp*ROW_W+:ROW_W])
-      );
-
-      // A segment operand's next groups run across its fields.
-      assign after = ((rd_opnd[gp*OPND_W+:OPND_W] == OPND_VS3) && seg_on[tag]) ?
-          seg_after[tag*GRP_W+:GRP_W] : group + GRP_TWO;
-
-      wire lookup = rst_n & rd_valid[gp];
-      wire known = op_known[op];
 
       assign rd_op[gp*OPS_W+:OPS_W] = op;
       assign rd_req[gp] = lookup & op_go[op];
@@ -533,6 +519,37 @@ module dvr_chain #(
       assign rd_take_op[gp*NOPS+:NOPS] = {{(NOPS - 1) {1'b0}}, rd_take[gp]} << op;
     end
   endgenerate
+
+  // PORT PAIRS
+  // The bank match and the age order of every two ports are worked out
+  // once here, so the lanes' arbiters compare nothing on the lookup. Of two
+  // equal ages the lower port ranks ahead.
+  reg [NR*NR-1:0] rd_same;  // bit q of row p: ports p and q name one bank
+  reg [NR*NR-1:0] rd_rival;
+  reg [NR*NR-1:0] rd_first;
+  reg [NR*BANKS-1:0] rd_bank_req;
+
+  always @* begin : p_rd_pairs
+    integer p;
+    integer q;
+    integer c;
+    for (p = 0; p < NR; p = p + 1) begin
+      for (q = 0; q < NR; q = q + 1) begin
+        rd_same[p*NR+q] = (q != p) && rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W];
+        rd_rival[p*NR+q] = rd_req[q] && rd_same[p*NR+q];
+        if (q < p) begin
+          rd_first[p*NR+q] = rd_age[q*TAG_W+:TAG_W] <= rd_age[p*TAG_W+:TAG_W];
+        end else if (q > p) begin
+          rd_first[p*NR+q] = rd_age[q*TAG_W+:TAG_W] < rd_age[p*TAG_W+:TAG_W];
+        end else begin
+          rd_first[p*NR+q] = 1'b0;
+        end
+      end
+      for (c = 0; c < BANKS; c = c + 1) begin
+        rd_bank_req[p*BANKS+c] = rd_req[p] && rd_bank[p*BANK_W+:BANK_W] == c[BANK_W-1:0];
+      end
+    end
+  end
 
   // SHARED WORDS
   // Ports that read one bank word for different operands can take one bank
@@ -555,8 +572,7 @@ module dvr_chain #(
     end
     for (p = 0; p < NR; p = p + 1) begin
       for (q = 0; q < NR; q = q + 1) begin
-        rd_share[p*NR+q] = (q != p) && !rd_twin[p] && !rd_twin[q] &&
-            rd_bank[p*BANK_W+:BANK_W] == rd_bank[q*BANK_W+:BANK_W] &&
+        rd_share[p*NR+q] = rd_same[p*NR+q] && !rd_twin[p] && !rd_twin[q] &&
             rd_row[p*ROW_W+:ROW_W] == rd_row[q*ROW_W+:ROW_W] &&
             rd_op[p*OPS_W+:OPS_W] != rd_op[q*OPS_W+:OPS_W];
       end
@@ -1074,9 +1090,6 @@ module dvr_chain #(
       .iss_word(iss_word),
       .ready_issue(ready_issue),
       .rd_take_op(rd_take_op),
-      .rd_after_word(rd_after_word),
-      .rd_after_bank(rd_after_bank),
-      .rd_after_row(rd_after_row),
       .ready_stay(ready_stay),
       .ready_take(ready_take),
       .wr_tag(wr_tag),
@@ -1122,9 +1135,7 @@ module dvr_chain #(
       .op_eew_reg(op_eew_reg),
       .op_emul_reg(op_emul_reg),
       .op_frac_reg(op_frac_reg),
-      .op_war_ptr(op_war_ptr),
-      .seg_on(seg_on),
-      .seg_after(seg_after)
+      .op_war_ptr(op_war_ptr)
   );
 
   // COMMIT

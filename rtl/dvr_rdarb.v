@@ -21,6 +21,9 @@ module dvr_rdarb #(
     rd_row,
     rd_age,
     rd_share,
+    rd_rival,
+    rd_first,
+    rd_bank_req,
     rd_grant,
     xl_req,
     xl_bank,
@@ -63,6 +66,9 @@ module dvr_rdarb #(
   input [NR*ROW_W-1:0] rd_row;
   input [NR*TAG_W-1:0] rd_age;
   input [NR*NR-1:0] rd_share;  // bit q of row p: port q reads p's word for another operand
+  input [NR*NR-1:0] rd_rival;  // bit q of row p: port q requests p's bank
+  input [NR*NR-1:0] rd_first;  // bit q of row p: q's age ranks ahead of p's
+  input [NR*BANKS-1:0] rd_bank_req;  // bit c of row p: port p requests bank c
   output [NR-1:0] rd_grant;
 
   input [XL_REQS-1:0] xl_req;
@@ -139,31 +145,35 @@ module dvr_rdarb #(
   end
 
   // ARBITRATION
-  // Bit q of row p is set when requester q wins over p on p's bank. The
+  // Bit q of row p is set when port q wins over p on p's bank. The
   // cross-lane requests come first, since the two never name one bank.
   // Among ports the wait rank, then the age and then the port number
-  // decide, so every bank has one leading request.
-  reg [NREQ*NREQ-1:0] req_beaten;
+  // decide, so every bank has one leading request. The lookup hands over
+  // the bank matches and the age order of the ports. The cross-lane banks
+  // come from flops and are decoded before the port requests arrive.
+  reg [NR*NR-1:0] port_beaten;
+  reg [BANKS-1:0] xl_bank_on;  // a cross-lane request names the bank
+  reg [NR-1:0] xl_over;  // a cross-lane request takes the port's bank
 
   always @* begin : arbitrate
     integer p;
     integer q;
-    reg [TAG_W-1:0] age_p;
-    reg [TAG_W-1:0] age_q;
-    reg same_bank;
-    reg age_first;
-    req_beaten = {NREQ * NREQ{1'b0}};
+    integer c;
+    for (c = 0; c < BANKS; c = c + 1) begin
+      xl_bank_on[c] = 1'b0;
+      for (q = NR; q < NREQ; q = q + 1) begin
+        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0]) begin
+          xl_bank_on[c] = 1'b1;
+        end
+      end
+    end
+    port_beaten = {NR * NR{1'b0}};
     for (p = 0; p < NR; p = p + 1) begin
-      age_p = rd_age[p*TAG_W+:TAG_W];
-      for (q = 0; q < NREQ; q = q + 1) begin
-        same_bank = req_bank[q*BANK_W+:BANK_W] == req_bank[p*BANK_W+:BANK_W];
-        if (q >= NR) begin
-          req_beaten[p*NREQ+q] = req_valid[q] && same_bank;
-        end else if (q != p) begin
-          age_q = rd_age[q*TAG_W+:TAG_W];
-          age_first = (q < p) ? age_q <= age_p : age_q < age_p;
-          req_beaten[p*NREQ+q] = req_valid[q] && same_bank &&
-              (wait_over[p*NR+q] || (wait_even[p*NR+q] && age_first));
+      xl_over[p] = |(rd_bank_req[p*BANKS+:BANKS] & xl_bank_on);
+      for (q = 0; q < NR; q = q + 1) begin
+        if (q != p) begin
+          port_beaten[p*NR+q] = rd_rival[p*NR+q] &&
+              (wait_over[p*NR+q] || (wait_even[p*NR+q] && rd_first[p*NR+q]));
         end
       end
     end
@@ -172,20 +182,35 @@ module dvr_rdarb #(
   // SAVES
   // A save ranks as a port that has not waited and comes after every port,
   // so it loses every tie and never beats an urgent request. It beats the
-  // leading port of its bank exactly when it beats every port there, so it
-  // is applied to the grants last and keeps the late save requests short.
+  // leading port of its bank exactly when it beats every port there, so
+  // each port is ranked against the save of its own bank beside the
+  // arbitration, and only a lead the save does not outrank grants.
+  reg [NR*BANKS-1:0] save_ahead;  // bit c of row p: p ranks ahead of bank c's save
+  reg [NR-1:0] save_over;  // a save on the port's bank outranks it
   reg [BANKS-1:0] save_beaten;
 
   always @* begin : save_rank
     integer q;
     integer c;
+    for (q = 0; q < NR; q = q + 1) begin
+      save_over[q] = 1'b0;
+      for (c = 0; c < BANKS; c = c + 1) begin
+        save_ahead[q*BANKS+c] = urgent[q] ||
+            rd_age[q*TAG_W+:TAG_W] <= save_age[c*TAG_W+:TAG_W];
+        if (rd_bank_req[q*BANKS+c] && save_req[c] && !save_ahead[q*BANKS+c]) begin
+          save_over[q] = 1'b1;
+        end
+      end
+    end
     for (c = 0; c < BANKS; c = c + 1) begin
       save_beaten[c] = 1'b0;
-      for (q = 0; q < NREQ; q = q + 1) begin
-        if (req_valid[q] && req_bank[q*BANK_W+:BANK_W] == c[BANK_W-1:0] &&
-            (q >= NR || urgent[q] || rd_age[q*TAG_W+:TAG_W] <= save_age[c*TAG_W+:TAG_W])) begin
+      for (q = 0; q < NR; q = q + 1) begin
+        if (rd_bank_req[q*BANKS+c] && save_ahead[q*BANKS+c]) begin
           save_beaten[c] = 1'b1;
         end
+      end
+      if (xl_bank_on[c]) begin
+        save_beaten[c] = 1'b1;
       end
     end
   end
@@ -195,8 +220,7 @@ module dvr_rdarb #(
   // SHARED READS
   // A port is granted when the leading request of its bank is the port
   // itself or a port that rd_share marks as reading its word for another
-  // operand. The lead needs no save term, since a save that wins the bank
-  // clears every port grant there last.
+  // operand, and the bank's save does not outrank that lead.
   reg [NR-1:0] port_lead;
   reg [NR*NR-1:0] port_group;  // bit q of row p: port q's lead grants p
   reg [NR-1:0] port_grant;
@@ -205,14 +229,13 @@ module dvr_rdarb #(
     integer p;
     integer q;
     for (p = 0; p < NR; p = p + 1) begin
-      port_lead[p] = rd_req[p] && !(|req_beaten[p*NREQ+:NREQ]);
+      port_lead[p] = rd_req[p] && !xl_over[p] && !(|port_beaten[p*NR+:NR]);
       for (q = 0; q < NR; q = q + 1) begin
         port_group[p*NR+q] = (q == p) || rd_share[p*NR+q];
       end
     end
     for (p = 0; p < NR; p = p + 1) begin
-      port_grant[p] = rd_req[p] && |(port_lead & port_group[p*NR+:NR]) &&
-          !save_take[rd_bank[p*BANK_W+:BANK_W]];
+      port_grant[p] = rd_req[p] && |(port_lead & ~save_over & port_group[p*NR+:NR]);
     end
   end
 
@@ -262,7 +285,11 @@ module dvr_rdarb #(
         integer p;
         s1_bank_row_next[b*ROW_W+:ROW_W] = {ROW_W{save_win[b]}} & save_row[b*ROW_W+:ROW_W];
         for (p = 0; p < NREQ; p = p + 1) begin
-          hit[p] = req_grant[p] && req_bank[p*BANK_W+:BANK_W] == BANK_ID;
+          if (p < NR) begin
+            hit[p] = req_grant[p] && rd_bank_req[p*BANKS+b];
+          end else begin
+            hit[p] = req_grant[p] && req_bank[p*BANK_W+:BANK_W] == BANK_ID;
+          end
           if (hit[p]) begin
             s1_bank_row_next[b*ROW_W+:ROW_W] = s1_bank_row_next[b*ROW_W+:ROW_W] |
                 req_row[p*ROW_W+:ROW_W];

@@ -1180,15 +1180,21 @@ module dvr_chain #(
 
   // HEAD
   // Head moves to the oldest slot still in flight, or to the expected tag.
+  // The scan leaves out this cycle's issue, which keeps the issue ready off
+  // the head. The issued slot is the youngest, so it becomes the head only
+  // when no older slot stays, and the expected tag names it then.
+  reg [NSLOT-1:0] stay;
+
   always @* begin : p_head
     integer i;
     reg [TAG_W-1:0] probe;
     reg found;
-    head_next = expected_next;
+    stay = valid_reg & ~retire & ~({NSLOT{kill_take}} & kill_free);
+    head_next = kill_take ? s_kill_tag : expected_reg;
     found = 1'b0;
     for (i = 0; i < NSLOT; i = i + 1) begin
       probe = head_reg + i[TAG_W-1:0];
-      if (!found && valid_next[probe]) begin
+      if (!found && stay[probe]) begin
         head_next = probe;
         found = 1'b1;
       end

@@ -436,6 +436,8 @@ module dvr_chain #(
 
   // ISSUE
   wire iss_fire = s_iss_valid & s_iss_ready;
+  wire iss_fill = s_iss_valid & ~valid_reg[expected_reg] & ~tag_held[expected_reg] &
+      ~tag_busy[expected_reg];
   wire [ERR_W-1:0] iss_code;
   wire iss_ok;
   wire iss_err_undo;
@@ -1061,6 +1063,7 @@ module dvr_chain #(
       .clk(clk),
       .rst_n(rst_n),
       .iss_fire(iss_fire),
+      .iss_fill(iss_fill),
       .s_iss_tag(s_iss_tag),
       .s_iss_spec(s_iss_spec),
       .s_iss_vsew(s_iss_vsew),

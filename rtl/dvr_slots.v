@@ -15,6 +15,7 @@ module dvr_slots #(
     clk,
     rst_n,
     iss_fire,
+    iss_fill,
     s_iss_tag,
     s_iss_spec,
     s_iss_vsew,
@@ -115,6 +116,7 @@ module dvr_slots #(
 
   // ISSUE
   input iss_fire;
+  input iss_fill;  // expected slot free and a request present, from flops
   input [TAG_W-1:0] s_iss_tag;
   input s_iss_spec;
   input [2:0] s_iss_vsew;
@@ -750,8 +752,11 @@ module dvr_slots #(
     end
 
     // Issue fill of the expected slot
-    if (iss_fire) begin
-      vd_en_next[expected_reg] = iss_ok & s_iss_vd_en;
+    // Payloads are written whenever the expected slot is free and a request
+    // is present, so their enable comes from flops and not from the issue
+    // checks. Nothing reads a payload of a slot that is not valid, held or
+    // busy, and a fire always writes it again.
+    if (iss_fill) begin
       vd_base_next[expected_reg*REG_W+:REG_W] = s_iss_vd_reg;
       vd_eew_next[expected_reg*3+:3] = s_iss_vd_eew;
       vd_lo_next[expected_reg*PTR_W+:PTR_W] = iss_vd_lo;
@@ -759,14 +764,9 @@ module dvr_slots #(
       vd_byte_lo_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_lo;
       vd_byte_hi_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_hi;
       vd_mask_next[expected_reg*GRP_W+:GRP_W] = iss_vd_mask;
-      closed_next[expected_reg*NGRP+:NGRP] = iss_closed;
-      ld_last_next[expected_reg*NGRP+:NGRP] = {NGRP{1'b0}};
       for (o = 0; o < NSRC_ISS; o = o + 1) begin
         fill_op = {expected_reg, o[OPND_W-1:0]};
         iss_op_emul = emul_code(s_iss_vlmul, s_iss_vsew, body_eew[o*3+:3], body_elem0[o]);
-        op_en_next[fill_op] = iss_op_en[o];
-        op_xlane_next[fill_op] = iss_op_hold[o];
-        op_hold_next[fill_op] = iss_op_hold[o];
         op_base_next[fill_op*REG_W+:REG_W] = body_reg[o*REG_W+:REG_W];
         op_eew_next[fill_op*3+:3] = body_eew[o*3+:3];
         op_emul_next[fill_op*EMUL_W+:EMUL_W] = iss_op_emul;
@@ -774,17 +774,14 @@ module dvr_slots #(
             frac_code(s_iss_vlmul, s_iss_vsew, body_eew[o*3+:3], body_elem0[o]);
         op_lo_next[fill_op*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
         op_hi_next[fill_op*PTR_W+:PTR_W] = body_span[o*PTR_W+:PTR_W];
-        op_ptr_next[fill_op*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
         if (iss_op_xlane[o]) begin
-          op_hi_next[fill_op*PTR_W+:PTR_W]  = REG_GROUPS << iss_op_emul;
-          op_ptr_next[fill_op*PTR_W+:PTR_W] = {PTR_W{1'b0}};
+          op_hi_next[fill_op*PTR_W+:PTR_W] = REG_GROUPS << iss_op_emul;
         end
         if (o == SEG_OPND) begin
-          seg_last_next[expected_reg*NF_W+:NF_W] = s_iss_nf;
-          seg_field_next[expected_reg*NF_W+:NF_W] = {NF_W{1'b0}};
           seg_group_next[expected_reg*PTR_W+:PTR_W] = body_lo[o*PTR_W+:PTR_W];
           seg_step_next[expected_reg*PTR_W+:PTR_W] = body_step[o*PTR_W+:PTR_W];
-          seg_war_next[expected_reg*PTR_W+:PTR_W] = op_ptr_next[fill_op*PTR_W+:PTR_W];
+          seg_war_next[expected_reg*PTR_W+:PTR_W] =
+              iss_op_xlane[o] ? {PTR_W{1'b0}} : body_lo[o*PTR_W+:PTR_W];
         end
         op_word_next[fill_op*WORD_W+:WORD_W] = iss_word[o*WORD_W+:WORD_W];
         op_bank_next[fill_op*BANK_W+:BANK_W] = iss_bank[o*BANK_W+:BANK_W];
@@ -792,6 +789,25 @@ module dvr_slots #(
         op_after_word_next[fill_op*WORD_W+:WORD_W] = iss_after_word[o*WORD_W+:WORD_W];
         op_after_bank_next[fill_op*BANK_W+:BANK_W] = iss_after_bank[o*BANK_W+:BANK_W];
         op_after_row_next[fill_op*ROW_W+:ROW_W] = iss_after_row[o*ROW_W+:ROW_W];
+      end
+    end
+
+    // State of the expected slot
+    if (iss_fire) begin
+      vd_en_next[expected_reg] = iss_ok & s_iss_vd_en;
+      closed_next[expected_reg*NGRP+:NGRP] = iss_closed;
+      ld_last_next[expected_reg*NGRP+:NGRP] = {NGRP{1'b0}};
+      for (o = 0; o < NSRC_ISS; o = o + 1) begin
+        fill_op = {expected_reg, o[OPND_W-1:0]};
+        op_en_next[fill_op] = iss_op_en[o];
+        op_xlane_next[fill_op] = iss_op_hold[o];
+        op_hold_next[fill_op] = iss_op_hold[o];
+        op_ptr_next[fill_op*PTR_W+:PTR_W] =
+            iss_op_xlane[o] ? {PTR_W{1'b0}} : body_lo[o*PTR_W+:PTR_W];
+        if (o == SEG_OPND) begin
+          seg_last_next[expected_reg*NF_W+:NF_W] = s_iss_nf;
+          seg_field_next[expected_reg*NF_W+:NF_W] = {NF_W{1'b0}};
+        end
         op_ready_next[fill_op] = ready_issue[o];
         op_end_next[fill_op] = body_lo[o*PTR_W+:PTR_W] >= body_hi[o*PTR_W+:PTR_W];
       end

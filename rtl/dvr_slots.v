@@ -752,10 +752,11 @@ module dvr_slots #(
     end
 
     // Issue fill of the expected slot
-    // Payloads are written whenever the expected slot is free and a request
-    // is present, so their enable comes from flops and not from the issue
-    // checks. Nothing reads a payload of a slot that is not valid, held or
-    // busy, and a fire always writes it again.
+    // Payloads, the closed flags and the ready flags are written whenever
+    // the expected slot is free and a request is present, so their enable
+    // comes from flops and not from the issue checks. Every reader of them
+    // is gated by the slot being in flight, and a fire always writes them
+    // again.
     if (iss_fill) begin
       vd_base_next[expected_reg*REG_W+:REG_W] = s_iss_vd_reg;
       vd_eew_next[expected_reg*3+:3] = s_iss_vd_eew;
@@ -764,6 +765,7 @@ module dvr_slots #(
       vd_byte_lo_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_lo;
       vd_byte_hi_next[expected_reg*BYTE_W+:BYTE_W] = iss_byte_hi;
       vd_mask_next[expected_reg*GRP_W+:GRP_W] = iss_vd_mask;
+      closed_next[expected_reg*NGRP+:NGRP] = iss_closed;
       for (o = 0; o < NSRC_ISS; o = o + 1) begin
         fill_op = {expected_reg, o[OPND_W-1:0]};
         iss_op_emul = emul_code(s_iss_vlmul, s_iss_vsew, body_eew[o*3+:3], body_elem0[o]);
@@ -789,13 +791,13 @@ module dvr_slots #(
         op_after_word_next[fill_op*WORD_W+:WORD_W] = iss_after_word[o*WORD_W+:WORD_W];
         op_after_bank_next[fill_op*BANK_W+:BANK_W] = iss_after_bank[o*BANK_W+:BANK_W];
         op_after_row_next[fill_op*ROW_W+:ROW_W] = iss_after_row[o*ROW_W+:ROW_W];
+        op_ready_next[fill_op] = ready_issue[o];
       end
     end
 
     // State of the expected slot
     if (iss_fire) begin
       vd_en_next[expected_reg] = iss_ok & s_iss_vd_en;
-      closed_next[expected_reg*NGRP+:NGRP] = iss_closed;
       ld_last_next[expected_reg*NGRP+:NGRP] = {NGRP{1'b0}};
       for (o = 0; o < NSRC_ISS; o = o + 1) begin
         fill_op = {expected_reg, o[OPND_W-1:0]};
@@ -808,7 +810,6 @@ module dvr_slots #(
           seg_last_next[expected_reg*NF_W+:NF_W] = s_iss_nf;
           seg_field_next[expected_reg*NF_W+:NF_W] = {NF_W{1'b0}};
         end
-        op_ready_next[fill_op] = ready_issue[o];
         op_end_next[fill_op] = body_lo[o*PTR_W+:PTR_W] >= body_hi[o*PTR_W+:PTR_W];
       end
     end

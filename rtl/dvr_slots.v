@@ -399,7 +399,7 @@ module dvr_slots #(
 
   // Field and group of every J are constants for each field size, so the
   // body takes compares against constants and no field arithmetic. It
-  // leads to ERR_UNDO and so to every slot register written at issue.
+  // leads to ERR_UNDO and so to the slot state written at an issue.
   always @* begin : p_iss_body
     integer j;
     integer e;

@@ -402,14 +402,13 @@ when no endpoint of its launch and capture has negative slack.
        grant
      - ``s_rd_ready``
      - 38%
-     - -153.0 ps, 8 endpoints, not met
+     - -83.9 ps, 8 endpoints, not met
    * - ``rd_grant`` into the scoreboard
      - as above
      - operand pointers, next-group maps and segment state of
        ``dvr_slots``
      - 72%
-     - -66.1 ps, 25 endpoints of the segment state and the operand bank,
-       not met
+     - +79.9 ps, met
    * - ``wr_req`` (port stage to the lanes)
      - ``offer_valid_reg``, the rollback window flops of ``dvr_spec`` and
        ``drain_hold_reg``
@@ -428,7 +427,7 @@ when no endpoint of its launch and capture has negative slack.
      - the ``s_ld_*`` inputs
      - buffer entries, the free count and the buffer flags
      - 75%
-     - +274.4 ps, met
+     - +195.9 ps, met
    * - ``save_req``, ``bank_wr_*``, ``byp_data``, ``byp_be`` and
        ``tag_busy`` (inside a lane)
      - queue and buffer entries, the lane's kill and commit flops, the save
@@ -436,30 +435,30 @@ when no endpoint of its launch and capture has negative slack.
      - the undo log's read stage, bank storage, the overlay flop of the read
        stage and the slot flags
      - 100%
-     - +609.6 ps into the banks and the macros, met
+     - +773.3 ps into the banks and the macros, met
    * - cross-lane lookup to ready
      - ``s_xl_tag``, ``s_xl_opnd``, ``s_xl_index`` and ``s_kill_*`` through
        the ``lk_*`` lookup of ``dvr_chain``
      - ``s_xl_ready``
      - 38%
-     - +172.5 ps, met
+     - +130.3 ps, met
    * - cross-lane lookup to the request stage
      - as above
      - the stream and stage flops of ``dvr_xlane``
      - 72%
-     - +142.4 ps, met
+     - +23.0 ps, met
    * - cross-lane RAW query
      - ``up_word_reg``, ``down_word_reg`` and ``ctx_tag_reg`` of
        ``dvr_xlane`` and ``closed_reg``, through ``raw_ok``
      - ``s_xl_ready``
      - 63%
-     - +507.1 ps, met
+     - +470.2 ps, met
    * - read-port waits into the cross-lane port
      - ``s_rd_*`` through ``rd_req`` of ``dvr_chain`` and lane 0's
        ``rd_grant``
      - ``wait_reg`` and ``urgent_in_reg`` of ``dvr_xlane``
      - 72%
-     - +271.3 ps, met
+     - +339.3 ps, met
 
 A read port's ready is its grant, so the request crosses the scoreboard and
 lane 0's arbiter to ``s_rd_ready``. The operand select and the fan-out of
@@ -472,12 +471,10 @@ flop without moving the acceptance and every chained read a cycle later. The
 accept enters the readiness check only at its last AND-OR and the offer
 flops at a 2:1 select.
 
-The other failing endpoints of that run start at flops or at the issue and
-kill inputs and stay inside one unit: the issue request into the
-reservation count of ``dvr_spec`` (-143.2 ps), the undo log's registered
-kill into a sub-log's read register (-95.9 ps), the kill request into the
-scoreboard head (-44.4 ps) and the lane's registered kill group into the
-read stage row (-33.9 ps). They are listed in the README.
+The other failing endpoints of that run start at the issue inputs and end
+in flops of ``dvr_slots`` and ``dvr_spec``: the RAW readiness flops
+(-74.1 ps), the closed bitmap (-61.6 ps) and the reservation count
+(-0.8 ps). They are listed in the README.
 
 Speculation
 -----------
@@ -539,8 +536,10 @@ committed.
 Reservations
 ~~~~~~~~~~~~
 
-``s_iss_ready`` must not wait for the full reservation count, which is a
-population count over the destination's body. The ready is also low in a
+``s_iss_ready`` must not wait for the full reservation count, which counts
+the destination's body groups per sub-log. Every aligned run of NSUB words
+holds one word of each sub-log, so each sub-log's count is a population
+count of one flag per run. The ready is also low in a
 cycle with ``s_kill_valid`` high, so no issue is taken in a kill cycle. It compares the smallest room
 of lane 0's sub-logs (``reserve_room``, from flops) against a constant table
 ``RES_BOUND[EMUL]``: the largest count one sub-log can need for a whole
@@ -663,8 +662,8 @@ the read order of vs3 and the fault trim.
   size and the ordinary range, so the gaps between the fields start closed.
   The field and group of every J are constants for each of the four field
   sizes, so each bit is a compare of lo and hi against constants and a
-  select by the size. The bitmap leads to ERR_UNDO and from there to every
-  slot register written at issue, which is why no field arithmetic is put
+  select by the size. The bitmap leads to ERR_UNDO and from there to the
+  slot state written at an issue, which is why no field arithmetic is put
   on it. The
   exact reservation in ``dvr_spec`` counts that bitmap rather than a range.
   The destination's upper bound (``vd_hi_reg``) is the end of the span, so a
@@ -1096,6 +1095,18 @@ with their updates at issue, read grant, closing write or return and
 cross-lane release. ``dvr_chain`` keeps the slot flags, age and head, and
 reads the slot contents under the same register names for its lookups and
 checks.
+
+The expected slot's payload registers (register numbers, EEW, bounds, maps,
+the closed bitmap and the RAW flops) are loaded whenever an issue request is
+present and the slot is free, not held by the lanes and not busy in a port
+stage (``iss_fill``). Their enable thus comes from flops and ``s_iss_valid``
+alone, and not from the issue checks. Every reader of them is gated by the
+slot being in flight, and an issue that fires always loads them again. Only
+the slot flags, the operand enables, holds and pointers, the segment field
+count and ``ld_last_reg`` wait for the issue to fire. The head's next value
+is scanned over the slots that stay without the issue, because the issued
+slot is the youngest and the expected tag already names it when no older
+slot stays.
 
 The speculation logic sits in ``dvr_spec``. ``wr_req`` is forced low, and
 ``tb_clear`` a cycle later, while a kill is recorded and while ``rb_busy`` or

@@ -229,43 +229,35 @@ the buffer did not take that cycle.
 corner against `syn/dvr_top.sdc`: a 2,604 ps clock (384 MHz) with 50 ps of
 uncertainty, inputs arriving within 25% of the period and outputs valid 35%
 of the period before the next edge, the port budgets of the interface
-specification. Both builds miss the clock, the small one by 30 ps on seven
-endpoints and the large one by 153 ps on 145.
+specification. The small build meets the clock with 16.6 ps to spare. The
+large build misses it by 83.9 ps on 31 endpoints.
 
 | figure (`make synth SYNTH_KEEP=`) | large build | small build (`SYNTH_LIST=rtl/build_small.f`) | large build, release |
 | --- | --- | --- | --- |
-| worst slack | -153.0 ps | -30.2 ps | -378.5 ps |
-| total negative slack | -7.8 ns | -0.1 ns | -851.1 ns |
-| failing endpoints | 145 | 7 | 13,746 |
-| cells | 917,596 | 176,344 | 1,507,405 |
-| registers, macros not counted | 150,636 | 25,862 | 279,903 |
+| worst slack | -83.9 ps | +16.6 ps | -378.5 ps |
+| total negative slack | -1.1 ns | 0 | -851.1 ns |
+| failing endpoints | 31 | 0 | 13,746 |
+| cells | 927,397 | 181,931 | 1,507,405 |
+| registers, macros not counted | 153,648 | 26,024 | 279,903 |
 | register-file macros | 128 | 0 | 0 |
-| area, macros included | 133,248.6 um2 | 23,888.1 um2 | 210,999.6 um2 |
-| layout estimate | clock missed by 167 ps | clock met with 53 ps to spare | clock missed by 296 ps |
+| area, macros included | 135,133.9 um2 | 24,478.4 um2 | 210,999.6 um2 |
+| layout estimate | clock missed by 195 ps | clock met with 41 ps to spare | clock missed by 296 ps |
 
 The macros took 2,048 flops out of each of the large build's 64 banks. No
 failing path starts or ends at a macro pin: the read from a macro through
-the byte merge into the port alignment flop has +2,009.5 ps, and the writes
-into the macros +609.6 ps.
-
-The flat synthesis moves by tens of picoseconds, and up to about 190 ps,
-on paths that a change does not touch. On the small build, the same RTL
-without the kill check of refused reads gave +30.0 ps. With the check in
-three forms it gave -33.7, -98.4 and -30.2 ps, the last being the form
-kept, and one of its failing paths (`s_ld_tag` to `tb_clear_reg`, -27.7 ps)
-runs through none of the forms. The large build without the kill check
-gave -217.2 ps.
+the byte merge into the port alignment flop has +2,014.1 ps, and the writes
+into the macros +773.3 ps.
 
 The paths that failed in the release, and where they are now:
 
 | path | release | now |
 | --- | --- | --- |
-| transfer buffer into the cross-lane written flag | -378.5 ps | gone: the flag comes from the slot flops, +779.3 ps into it |
-| transfer buffer into a bank write queue | -322.7 ps | gone: each bank's nominee is picked a cycle ahead, the queue path +436.6 ps |
+| transfer buffer into the cross-lane written flag | -378.5 ps | gone: the flag comes from the slot flops, +815.9 ps into it |
+| transfer buffer into a bank write queue | -322.7 ps | gone: each bank's nominee is picked a cycle ahead, the queue path +653.9 ps |
 | issue request into the cross-lane written flag | -216.7 ps | gone with the first |
-| kill and commit flops into the write queues | -189.6 ps | +598.1 ps |
-| cross-lane request to `s_xl_ready` | -43.6 ps | +172.5 ps |
-| read request to `s_rd_ready` | -16.6 ps | -153.0 ps |
+| kill and commit flops into the write queues | -189.6 ps | +917.0 ps |
+| cross-lane request to `s_xl_ready` | -43.6 ps | +130.3 ps |
+| read request to `s_rd_ready` | -16.6 ps | -83.9 ps |
 | queue pointer to a performance event | -16.5 ps | gone: the read events leave flops |
 | write port stage into the read readiness flops | -119.5 ps (hidden in the release) | gone: the offer is picked a cycle ahead, and no readiness flop fails |
 
@@ -273,17 +265,14 @@ The endpoint groups that fail in the large build:
 
 | path | slack | endpoints |
 | --- | --- | --- |
-| read request to `s_rd_ready` (`s_rd_tag`) | -153.0 ps | 8 |
-| issue request into the reservation count (`s_iss_vd_eew` to `reserve_need_reg`) | -143.2 ps | 17 |
-| the undo log's registered kill into a sub-log's read register (`kill_tag_reg` to `rd_data_reg`) | -95.9 ps | 85 |
-| read request into the segment state (`s_rd_tag` to `seg_war_reg`, `seg_group_reg`, `op_bank_reg`) | -66.1 ps | 25 |
-| kill request into the scoreboard head (`s_kill_tag` to `head_reg`) | -44.4 ps | 1 |
-| the lane's registered kill group into the read stage row (`kill_group_reg` to `s1_bank_row_reg`) | -33.9 ps | 9 |
+| read request to `s_rd_ready` (`s_rd_tag`) | -83.9 ps | 8 |
+| issue request into the RAW readiness flops (`s_iss_vl` to `op_ready_reg`) | -74.1 ps | 9 |
+| issue request into the closed bitmap (`s_iss_vsew` to `closed_reg`) | -61.6 ps | 13 |
+| issue request into the reservation count (`s_iss_vl` to `reserve_need_reg`) | -0.8 ps | 1 |
 
-The small build fails on the read request to `s_rd_ready` (-30.2 ps, 3
-endpoints), the load tag into the transfer-buffer flags (`s_ld_tag` to
-`tb_clear_reg`, -27.7 ps, 3) and the issue request into the reservation
-count (-4.7 ps, 1).
+Every failing path starts at an input. The issue paths carry the body of
+the destination and operands, from vl, vstart and the element widths, into
+flops of the expected slot.
 
 The signals between units that do not leave a flop are tabled, with their
 launch, capture and share of the period and the slack of this run, in
@@ -424,17 +413,10 @@ not built yet. The lists are linted and read by synthesis lint at
 Each line is a missed target, a check that is not met, or a test listed in
 `dv/known_issues.txt`. None is a known data corruption or hang.
 
-- Both builds miss 384 MHz at the slow corner in flat synthesis (`make synth
-  SYNTH_KEEP=`): the large build by 153 ps on 145 endpoints, and the small
-  build by 30 ps on 7, which it met before the kill check of refused reads
-  moved its synthesis. The failing paths are listed under Synthesis and
-  timing. In the two attempts of the clock work, three forms of the read
-  grant gave -97.6, -188.2 and -246.0 ps on `s_rd_ready`, and balanced sums
-  with the room after each commit formed ahead cleared the undo log's room
-  and the scoreboard head but left the reservation count at -163.5 ps.
-  Neither was merged. The read-grant forms gained nothing that one run
-  could show, since the flat synthesis moved by up to 190 ps between runs
-  on a path none of them touched.
+- The large build misses 384 MHz at the slow corner in flat synthesis
+  (`make synth SYNTH_KEEP=`) by 83.9 ps on 31 endpoints, all of them on
+  paths from the read and issue inputs. The failing paths are listed
+  under Synthesis and timing.
 - The chained-stream target is missed: the FMA read ports are granted in
   87.9% of the cycles they request at the large build, against at least 90%
   (`tb/chain_stream/large/1`, listed), for the causes given above.

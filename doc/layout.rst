@@ -20,10 +20,10 @@ lay out units, and we take them at that size too.
 =============================  ===============================  ===========
 design                         parameters                       cells
 =============================  ===============================  ===========
-``dvr_top``, large build       as shipped                       917,596
-``dvr_top``, units kept        smallest set                     81,941
-``dvr_chain``                  smallest set                     63,299
-``dvr_lane``                   smallest set                     15,684
+``dvr_top``, large build       as shipped                       927,397
+``dvr_top``, units kept        smallest set                     86,184
+``dvr_chain``                  smallest set                     67,432
+``dvr_lane``                   smallest set                     15,696
 ``dvr_xlane``                  smallest set                     1,979
 =============================  ===============================  ===========
 
@@ -101,6 +101,8 @@ name and its netlist given by the make call.
   them, with a 2 um halo, and the platform's power grid connects them on M4
   and M5.
 - The platform's barred cells, tracks, power grid and RC rules, unchanged.
+- After clock tree synthesis and its repair, ``syn/pnr/hold_repair.tcl``
+  repairs hold again with a budget of up to half the cells in buffers.
 - After the final report, ``syn/pnr/signoff.tcl`` writes the worst setup and
   hold slack of each corner, the signal nets with two or more pins and those
   without wires, the instance count, and the count of violations that the
@@ -120,43 +122,44 @@ picoseconds, after extraction of the routed layout.
 ==================================  ===========  ===========  ===========
 figure                              dvr_chain    dvr_lane     dvr_xlane
 ==================================  ===========  ===========  ===========
-cells after synthesis               63,299       15,684       1,979
-cells after layout                  78,984       25,397       3,344
-signal nets, all routed             84,675       25,897       3,533
+cells after synthesis               67,432       15,696       1,979
+cells after layout                  83,015       25,084       3,268
+signal nets, all routed             89,225       25,604       3,457
 design rule violations              0            0            0
-WC setup slack                      72.9         45.1         363.4
-WC hold slack                       76.7         48.1         42.1
-BC setup slack                      551.0        542.8        692.1
-BC hold slack                       7.4          6.7          4.3
-synthesis time                      19 s         4 s          under 1 s
-layout time                         273 s        62 s         39 s
+WC setup slack                      21.8         105.0        338.6
+WC hold slack                       78.9         47.8         34.6
+BC setup slack                      526.1        557.6        680.6
+BC hold slack                       10.4         9.4          8.9
+synthesis time                      32 s         7 s          1 s
+layout time                         302 s        112 s        57 s
 ==================================  ===========  ===========  ===========
 
-Times are wall-clock times on three cores of a loaded machine. The check of
-the units' share took 23 s.
+Times are wall-clock times on four cores of a loaded machine. The check of
+the units' share took 41 s.
 
 Every unit signs off at both corners. Hold is repaired to 10 ps past zero
 (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``) after clock tree synthesis
 and again after global routing, and detailed routing takes a few
 picoseconds of that back. With no margin the lane missed its fast-corner
 hold by 0.9 ps, and with a margin of 20 ps the repair of the cross-lane port
-stopped at its buffer limit with -19.7 ps. Even at 10 ps the first repair
-in the lane and in the cross-lane port stops at that limit, and the second
-one completes it.
+stopped at its buffer limit with -19.7 ps. The lane's inputs arrive 50 ps
+after the ideal edge while its own clock tree adds about 200 ps, so most of
+its input paths need hold buffers. The repair after the clock tree may
+insert buffers for a fifth of the cells, at which the lane stopped with
+2,728 endpoints to pad and then signed off at -85.0 ps (WC) and -66.0 ps
+(BC) hold. ``syn/pnr/hold_repair.tcl`` therefore repairs hold once more
+after the clock tree, with up to half the cells in buffers, and the repair
+after global routing completes it.
 
 The worst fast-corner hold ends are these:
 
-- in the cross-lane port, its data outputs (``m_xl_data``), against the
+- in the cross-lane port, its bank row outputs (``xl_row``), against the
   output minimum delay,
-- in the lane, the write data pins of a bank macro,
-- in the scoreboard, a slot register.
+- in the lane, a read register of an undo sub-log,
+- in the scoreboard, a slot register of the segment state.
 
-The outputs of the scoreboard and the lane meet their hold with 46 ps or
-more at the fast corner, among them the write port stage's data outputs
-(``wr_data``).
-
-The scoreboard has grown to 63,299 cells with the write port stages, half
-again past the limit. It is still laid out whole, for the reason given above.
+The scoreboard has grown to 67,432 cells with the write port stages, well
+past the limit. It is still laid out whole, for the reason given above.
 
 Equivalence
 -----------
@@ -206,9 +209,9 @@ timing checks.
 ===============================  ===================  ===========
 run                              result               time
 ===============================  ===================  ===========
-synthesis of the small build     176,344 cells        63 s
-``random`` at seed 1             passes               35 s
-reset from X                     passes               1 s
+synthesis of the small build     181,931 cells        108 s
+``random`` at seed 1             passes               31 s
+reset from X                     passes               2 s
 ===============================  ===================  ===========
 
 The times are on two threads. The rollback outputs ``m_rb_tag``,

@@ -281,13 +281,14 @@ launch, capture and share of the period and the slack of this run, in
 ### Layout
 
 The block is far past the 40,000 cells at which layout goes unit by unit, even
-at its smallest legal size (81,941 cells at VLEN 128, one lane, two banks,
+at its smallest legal size (86,184 cells at VLEN 128, one lane, two banks,
 three read ports, one write port and eight undo words). `make pnr` therefore
 synthesizes and lays out the scoreboard, one lane and the cross-lane port at
 that size, from one config and SDC (`syn/pnr/`), under the stock
 OpenROAD-flow-scripts flow at the slow (WC) and fast (BC) corners at 384 MHz,
 with the port budgets of the specification as maximum and minimum delays on
-every port, and hold repaired to 10 ps past zero. An output's minimum delay
+every port, and hold repaired to 10 ps past zero, twice after the clock
+tree. An output's minimum delay
 is -50 ps, so every output holds its value at least 100 ps after the edge
 with the uncertainty, and a path from one unit's flops into another is
 hold-checked at the sending unit's output. At this size the lane's two
@@ -296,16 +297,16 @@ hold-checked at the sending unit's output. At this size the lane's two
 
 | figure (`make pnr`) | dvr_chain | dvr_lane | dvr_xlane |
 | --- | --- | --- | --- |
-| cells, synthesized / laid out | 63,299 / 78,984 | 15,684 / 25,397 | 1,979 / 3,344 |
-| signal nets, unrouted | 84,675, 0 | 25,897, 0 | 3,533, 0 |
+| cells, synthesized / laid out | 67,432 / 83,015 | 15,696 / 25,084 | 1,979 / 3,268 |
+| signal nets, unrouted | 89,225, 0 | 25,604, 0 | 3,457, 0 |
 | router DRC violations | 0 | 0 | 0 |
-| WC setup / hold slack | +72.9 / +76.7 ps | +45.1 / +48.1 ps | +363.4 / +42.1 ps |
-| BC setup / hold slack | +551.0 / +7.4 ps | +542.8 / +6.7 ps | +692.1 / +4.3 ps |
+| WC setup / hold slack | +21.8 / +78.9 ps | +105.0 / +47.8 ps | +338.6 / +34.6 ps |
+| BC setup / hold slack | +526.1 / +10.4 ps | +557.6 / +9.4 ps | +680.6 / +8.9 ps |
 | sign-off | met | met | met |
 
 `make eq` proves each routed unit equal to its RTL (all three exit 0, the
 lane's macros compared at their pins). `make gate` synthesizes the small
-build (176,344 cells), runs `random` at seed 1 on its netlist with the
+build (181,931 cells), runs `random` at seed 1 on its netlist with the
 testbench's file list less the bound checkers and cover module (passes, with
 the same CHECK lines as the RTL run), and asserts that every control output
 is known after a reset from X (passes).

@@ -178,14 +178,14 @@ a three-bit index before. The lane's four macros are cells in both netlists
 and are compared at their pins.
 
 The results below are from ``make eq`` on the layouts of the Results
-section, on three threads.
+section, on four threads.
 
 =========  ========  ===========
 unit       result    time
 =========  ========  ===========
-dvr_chain  equal     41 s
-dvr_lane   equal     6 s
-dvr_xlane  equal     1 s
+dvr_chain  equal     82 s
+dvr_lane   equal     7 s
+dvr_xlane  equal     2 s
 =========  ========  ===========
 
 Gate-level runs

@@ -678,6 +678,7 @@ package dvr_tb_pkg;
     mask_t known;
     rd_req_c req;
     bit ignore;
+    int event_seen = -1;  // m_perf_rd_grant in the cycle after the grant
   endclass
 
   // WRITE OR LOAD RETURN
@@ -775,6 +776,8 @@ package dvr_tb_pkg;
     longint dep_reads;
     longint dep_first;
     longint dep_delay;
+    longint events_matched;
+    longint events_open;
 
     function void push(instr_c ins, int opnd, int group, int beat);
       rd_req_c r;
@@ -919,6 +922,7 @@ package dvr_tb_pkg;
         return;
       end
       e = pend.pop_front();
+      if (e.event_seen >= 0) event_match(e, valid, err);
       if (!e.ignore) begin
         checked_reads++;
         if (!valid) begin
@@ -979,6 +983,30 @@ package dvr_tb_pkg;
       end
       if (!e.req.raw && e.req.ins != null && !e.req.ins.killed)
         e.req.ins.read_done(e.req.beat, data);
+    endfunction
+
+    // A read of a tag killed in its own cycle can be answered without an
+    // error even where it was refused, so such an answer leaves its grant
+    // event unchecked. An error or a missing answer means it was refused.
+    function void event_match(rd_exp_c e, bit valid, bit err);
+      bit counted;
+      if (e.ignore && valid && !err) begin
+        events_open++;
+        return;
+      end
+      counted = !e.ignore && e.err == 0;
+      events_matched++;
+      if (e.event_seen != counted)
+        fail($sformatf(
+             "read port %0d: m_perf_rd_grant %0d in cycle %0d after the grant of tag %0d opnd %0d group %0d, which was %s",
+             id,
+             e.event_seen,
+             e.due - 2,
+             e.req.tag,
+             e.req.opnd,
+             e.req.group,
+             counted ? "not refused" : "refused"
+             ));
     endfunction
 
     function void drive();
@@ -2351,9 +2379,13 @@ package dvr_tb_pkg;
     int injected;
     longint cycles;
 
-    // sampled outputs
+    // sampled inputs and outputs
     bit in_rst_low;
+    bit in_iss_valid;
+    bit in_iss_spec;
+    bit in_iss_vd_en;
     bit in_iss_ready;
+    bit [7:0] in_rd_req;
     bit [7:0] in_rd_ready;
     bit [7:0] in_rd_valid;
     bit [7:0] in_rd_err;
@@ -2402,6 +2434,14 @@ package dvr_tb_pkg;
     instr_c room_stalled;
     longint room_checked;  // cycles the ready was held to the undo bound
     int killed_read_end[8] = '{default: -1000};  // last response of a killed tag's read
+
+    // event history
+    bit [7:0] rd_taken;  // read handshakes of the last cycle
+    bit [7:0] rd_held;  // read requests of the last cycle not granted
+    bit last_perf_rollback;
+    bit last_rb_valid;
+    bit undo_used;  // a speculative destination was issued since reset
+    longint event_cycles;
 
     // drive
     bit d_rst_n;
@@ -2546,10 +2586,14 @@ package dvr_tb_pkg;
         check_reset();
         first_after_reset = 1;
         reset_at = now;
+        rd_taken = '0;
+        rd_held = '0;
+        undo_used = 0;
       end else begin
         cycles++;
         rst_cycles = 0;
         ec.check(in_err_valid, in_err_code, in_err_tag);
+        event_check();
         if (first_after_reset && core.d_iss_valid && !in_iss_ready)
           fail("the issue presented in the first cycle after reset was not taken");
         first_after_reset = 0;
@@ -2596,6 +2640,7 @@ package dvr_tb_pkg;
           st_undo_free += in_undo_stall;
         end
         if (!cmt_first) core.commit_handshake();
+        event_history();
         core.issue_handshake(in_iss_ready);
         while (core.issued.size() != 0) dispatch(core.issued.pop_front());
         core.retire();
@@ -2658,6 +2703,104 @@ package dvr_tb_pkg;
       foreach (rp[p]) rp[p].drive();
       foreach (wp[p]) wp[p].drive(in_ld_tag_ready);
       ld.drive(in_ld_tag_ready);
+    endfunction
+
+    // PERFORMANCE EVENTS
+    // The read events of a cycle show in the next, so they are held against
+    // the read requests of the cycle before, and a grant event waits in its
+    // read's expected response until the answer shows whether the read was
+    // refused. The other events show in the cycle they count.
+    function void event_check();
+      rd_exp_c e;
+      event_cycles++;
+      for (int p = 0; p < cfg_nr; p++) begin
+        if (first_after_reset) begin
+          if (in_perf_grant[p] || in_perf_conf[p] || in_perf_haz[p])
+            fail($sformatf(
+                 "read port %0d: events grant %0d conflict %0d hazard %0d in the first cycle after reset",
+                 p,
+                 in_perf_grant[p],
+                 in_perf_conf[p],
+                 in_perf_haz[p]
+                 ));
+        end else begin
+          if (in_perf_grant[p] && !rd_taken[p])
+            fail($sformatf("m_perf_rd_grant[%0d] high with no read granted in the cycle before", p));
+          if ((in_perf_conf[p] || in_perf_haz[p]) && !rd_held[p])
+            fail($sformatf(
+                 "read port %0d: conflict %0d hazard %0d with no read held in the cycle before",
+                 p,
+                 in_perf_conf[p],
+                 in_perf_haz[p]
+                 ));
+          if (in_perf_conf[p] && in_perf_haz[p])
+            fail($sformatf("m_perf_rd_conflict[%0d] and m_perf_rd_hazard[%0d] both high", p, p));
+        end
+
+        // grant event and its read
+        if (!rd_taken[p]) continue;
+        e = (rp[p].pend.size() != 0) ? rp[p].pend[$] : null;
+        if (e == null || e.due != now + 2)
+          fail($sformatf("read port %0d: no response awaited for the grant of cycle %0d", p, now - 1));
+        else e.event_seen = in_perf_grant[p];
+      end
+
+      // rollback
+      if (first_after_reset && in_perf_rollback)
+        fail("m_perf_rollback high in the first cycle after reset");
+      if (reset_at != now - 1 && last_perf_rollback != (last_rb_valid || in_rb_valid))
+        fail($sformatf(
+             "m_perf_rollback %0d in cycle %0d, with m_rb_valid %0d there and %0d in the next cycle",
+             last_perf_rollback,
+             now - 1,
+             last_rb_valid,
+             in_rb_valid
+             ));
+
+      // drain
+      // Restores are written from the fourth cycle after the kill handshake,
+      // and s_kill_ready rises in the cycle after the last one.
+      if (in_perf_drain) begin
+        if (first_after_reset) fail("m_perf_drain high in the first cycle after reset");
+        else if (!core.rb_open) fail("m_perf_drain high with no rollback open");
+        else if (now - core.kill_cycle < 4)
+          fail($sformatf(
+               "m_perf_drain high %0d cycles after the %s handshake of tag %0d",
+               now - core.kill_cycle,
+               kill_word(
+                   core.kill_fault
+               ),
+               core.kill_tag
+               ));
+        else if (in_kill_ready) fail("m_perf_drain high with s_kill_ready high");
+      end
+
+      // undo stall
+      // An empty undo log has room for any destination, so nothing can be
+      // held for want of room before a speculative destination is issued.
+      if (in_undo_stall) begin
+        if (first_after_reset) fail("m_perf_iss_undo_stall high in the first cycle after reset");
+        else if (!undo_used)
+          fail("m_perf_iss_undo_stall high with no speculative destination issued since reset");
+        else if (!in_iss_valid || in_iss_ready || !in_iss_spec || !in_iss_vd_en)
+          fail($sformatf(
+               "m_perf_iss_undo_stall high with issue valid %0d ready %0d speculative %0d destination %0d",
+               in_iss_valid,
+               in_iss_ready,
+               in_iss_spec,
+               in_iss_vd_en
+               ));
+      end
+    endfunction
+
+    function void event_history();
+      for (int p = 0; p < cfg_nr; p++) begin
+        rd_taken[p] = in_rd_req[p] && in_rd_ready[p];
+        rd_held[p]  = in_rd_req[p] && !in_rd_ready[p];
+      end
+      last_perf_rollback = in_perf_rollback;
+      last_rb_valid = in_rb_valid;
+      if (in_iss_valid && in_iss_ready && in_iss_spec && in_iss_vd_en) undo_used = 1;
     endfunction
 
     // WRITE PORT STAGES
@@ -3051,6 +3194,22 @@ package dvr_tb_pkg;
       $display(
           "CHECK %s %s: a speculative issue was offered with RES_BOUND free entries in every sub-log for three cycles or more in %0d cycles",
           test, cfg_name, room_checked);
+
+      begin
+        longint matched;
+        longint unmatched;
+        matched = 0;
+        unmatched = 0;
+        foreach (rp[p]) begin
+          matched += rp[p].events_matched;
+          unmatched += rp[p].events_open;
+        end
+        $display(
+            "CHECK %s %s: performance events checked in %0d cycles, %0d grant events matched with their reads, %0d reads of killed tags answered without an error left unmatched",
+            test, cfg_name, event_cycles, matched, unmatched);
+        if (event_cycles == 0) fail("the performance events were never checked");
+        if (g != 0 && matched == 0) fail("no grant event was matched with its read");
+      end
 
       // refused reads are granted but raise no grant pulse
       if (check_perf_sum && gok != pg)

@@ -237,7 +237,11 @@ module tb #(
     logic [NW-1:0] wr_last_n;
     if (env != null) begin
       env.in_rst_low = !rst_n;
+      env.in_iss_valid = s_iss_valid;
+      env.in_iss_spec = s_iss_spec;
+      env.in_iss_vd_en = s_iss_vd_en;
       env.in_iss_ready = s_iss_ready;
+      env.in_rd_req = '0;
       env.in_rd_ready = '0;
       env.in_rd_valid = '0;
       env.in_rd_err = '0;
@@ -245,6 +249,7 @@ module tb #(
       env.in_perf_conf = '0;
       env.in_perf_haz = '0;
       for (int p = 0; p < NR; p++) begin
+        env.in_rd_req[p] = s_rd_valid[p];
         env.in_rd_ready[p] = s_rd_ready[p];
         env.in_rd_valid[p] = m_rd_valid[p];
         env.in_rd_err[p] = m_rd_err[p];

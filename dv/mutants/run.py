@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import re
 import shutil
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -15,6 +17,7 @@ from draw import read_table  # noqa: E402
 
 RTL_PATH = re.compile(r"(?:(?<=-I)|(?<![\w./-]))rtl(?=[/+\s]|$)")
 MAX_WAIVED = 2
+PROOF_TIMEOUT = int(os.environ.get("PROOF_TIMEOUT", "1800"))
 
 
 def normal(text):
@@ -94,9 +97,84 @@ def build_and_run(root, rtl_source, test, build_jobs, mutate=None):
     return ("PASS", "") if passed else ("FAIL", f"{detail}, log {log}")
 
 
+def prove(row, root, proofs):
+    """Proves the mutated copy in root equivalent to rtl with eqy; returns (state, detail).
+
+    The proof of a row is the eqy config <id>.eqy in proofs (dv/mutants/proofs). Its first
+    line names the builds of dv/configs.txt to prove at, "# builds: small large", and eqy
+    runs once per build in root/eqy/<build>. These placeholders are replaced before each run:
+      {gold}       absolute path of the unmutated rtl folder
+      {gate}       absolute path of the mutated copy
+      {params}     the build as chparam arguments, -set VLEN 256 -set LANES 2 ...
+      {overrides}  the build as read_slang arguments, -GVLEN=256 -GLANES=2 ...
+    A build counts only when eqy exits 0 and every partition's final status is PASS.
+    """
+    template = proofs / f"{row['id']}.eqy"
+    if not template.is_file():
+        return "UNPROVED", f"missing {template}"
+    text = template.read_text()
+    first = text.split("\n", 1)[0]
+    builds = first.split(":", 1)[1].split() if first.startswith("# builds:") else []
+    if not builds:
+        return "UNPROVED", f"{template} names no builds on its first line"
+    if "{gold}" not in text or "{gate}" not in text:
+        return "UNPROVED", f"{template} does not read both {{gold}} and {{gate}}"
+
+    configs = rt.read_configs()
+    times = []
+    for build in builds:
+        if build not in configs:
+            return "UNPROVED", f"build {build} is not in dv/configs.txt"
+        pairs = [arg[2:].split("=", 1) for arg in configs[build]]
+        config = (text.replace("{gold}", str(Path("rtl").resolve()))
+                  .replace("{gate}", str((root / "rtl").resolve()))
+                  .replace("{params}", " ".join(f"-set {name} {value}" for name, value in pairs))
+                  .replace("{overrides}", " ".join(configs[build])))
+        work = root / "eqy" / build
+        work.parent.mkdir(parents=True, exist_ok=True)
+        (root / "eqy" / f"{build}.eqy").write_text(config)
+        log = root / "eqy" / f"{build}.log"
+        start = time.monotonic()
+        # Yosys's abc stalls under a long TMPDIR
+        code, _ = rt.execute(["env", "TMPDIR=/tmp", "eqy", "-f", "-d", str(work),
+                              str(root / "eqy" / f"{build}.eqy")], log, PROOF_TIMEOUT)
+        reason = proof_failure(work, code)
+        if reason:
+            return "UNPROVED", f"{build}: {reason}, log {log}"
+        times.append(f"{build} {time.monotonic() - start:.0f} s")
+    return "PROVED", ", ".join(times)
+
+
+def proof_failure(work, code):
+    """Why the eqy run in work proved nothing, or None when every partition is proved."""
+    if code in (124, 137):
+        return "time-out"
+    partitions = work / "partition.list"
+    targets = work / "summary_targets.list"
+    if not partitions.is_file() or not targets.is_file():
+        return f"no partition list, eqy exit status {code}"
+    count = len(partitions.read_text().splitlines())
+    results = {}
+    for line in targets.read_text().split():
+        status = work / line
+        words = status.read_text().split() if status.is_file() else []
+        results[status.parent.parent.name] = words[0] if words else "no status"
+    unproved = [f"{name} {result}" for name, result in results.items() if result != "PASS"]
+    if unproved:
+        return f"{len(unproved)} of {count} partitions unproved ({unproved[0]} first)"
+    if code != 0:
+        return f"eqy exit status {code}"
+    if count == 0 or len(results) != count:
+        return f"{len(results)} results for {count} partitions"
+    if not (work / "PASS").is_file():
+        return "no PASS status"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", type=Path, default=HERE / "mutants.tsv")
+    parser.add_argument("--proofs", type=Path, default=HERE / "proofs")
     args = parser.parse_args()
     if not args.table.is_file():
         print(f"FAIL missing {args.table}")
@@ -125,26 +203,33 @@ def main():
             row["at"] = index + 1
             return None
 
-        return row, build_and_run(base / row["id"], "rtl", row["test"], build_jobs, apply)
+        result = build_and_run(base / row["id"], "rtl", row["test"], build_jobs, apply)
+        if result[0] == "PASS" and row["status"].startswith("proved:"):
+            result = prove(row, base / row["id"], args.proofs)
+        return row, result
 
     with ThreadPoolExecutor(rt.JOBS) as pool:
         base_results = pool.map(baseline, tests)
         row_results = list(pool.map(mutant, rows))
         base_results = dict(base_results)
 
-    killed = failed = waived = 0
+    killed = proved = failed = waived = 0
     for test, (state, detail) in base_results.items():
         if state != "PASS":
             print(f"BASELINE-FAIL {test} ({state.lower()}: {detail})")
     for row, (state, detail) in row_results:
         where = f"{row['id']} {row['file']}:{row.get('at', row['line'])} {row['class']} {row['test']}"
         waiver = row["status"].startswith("waived:") and row["status"][7:].strip()
+        proof = row["status"].startswith("proved:") and row["status"][7:].strip()
         if state == "FAIL" and base_results[row["test"]][0] == "PASS":
             killed += 1
             print(f"KILLED {where} ({detail.split(',')[0]})")
         elif state == "FAIL":
             failed += 1
             print(f"NO-BASELINE {where} (the test fails without the mutant)")
+        elif state == "PROVED":
+            proved += 1
+            print(f"PROVED {where} ({proof}; {detail})")
         elif state == "PASS" and waiver:
             waived += 1
             print(f"WAIVED {where} ({waiver})")
@@ -159,8 +244,8 @@ def main():
     if waivers > MAX_WAIVED:
         failed += 1
         print(f"FAIL {waivers} waived rows, at most {MAX_WAIVED} are allowed")
-    print(f"{len(rows)} rows, {waived} waived survivors")
-    print(f"{killed} passed, {failed} failed")
+    print(f"{len(rows)} rows: {killed} killed, {proved} proved equivalent, {waived} waived")
+    print(f"{killed + proved} passed, {failed} failed")
     return 1 if failed or not rows else 0
 
 

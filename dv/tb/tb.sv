@@ -1544,6 +1544,7 @@ module tb #(
   `include "tests_cov.svh"
   `include "tests_seg.svh"
   `include "tests_kill.svh"
+  `include "tests_edge.svh"
 
   // RUN
   initial begin
@@ -1641,6 +1642,9 @@ module tb #(
       "kill_read_refusal": test_kill_read_refusal();
       "xlane_small_group": test_xlane_small_group();
       "seg_fault_buffer": test_seg_fault_buffer();
+      "body_exact_group": test_body_exact_group();
+      "reset_commit": test_reset_commit();
+      "xlane_mask_operand": test_xlane_mask_operand();
       default: begin
         $error("unknown test %s", test_name);
         $fatal(1, "FAIL %s %s %0d", test_name, cfg_name, seed);

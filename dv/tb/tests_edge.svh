@@ -476,6 +476,112 @@
     wait_idle("after a boundary probe");
   endtask
 
+  // UNDO ROOM AFTER A FULL-LENGTH RESERVATION
+  // A speculative writer of a whole register group (its body cut to the
+  // last group where the whole group does not fit a sub-log) reserves its
+  // exact body count per sub-log. A second speculative writer must then be
+  // taken when every sub-log keeps its RES_BOUND free, and held with the
+  // stall event raised when one does not, until the first commits.
+  task automatic exact_room_probe(int round);
+    instr_c first;
+    instr_c second;
+    int count[16];
+    int emul;
+    int other;
+    int low;
+    int high;
+    int most;
+    int room;
+    int bound;
+    int stalls;
+    int commit_at;
+    data_t none[int];
+    wait_idle("before an undo room probe");
+    env.core.hold_commit = 1;
+    emul = chance(50) ? 3 : rnd_range(0, 2);
+    first = new_instr(K_ALU, 0, emul, vlmax_of(0, emul));
+    first.vd_en = 1;
+    first.vd_reg = pick_reg(emul);
+    first.vstart = edge_vstart(first.vl, 8);
+    body_of(8, first.vstart, first.vl, low, high);
+    if (high >= low && sub_log_need(first.vd_reg, low, high) > UNDO_SUB_DEPTH) begin
+      first.vstart = high * DBYTES;
+      low = high;
+    end
+    undo_manual(first);
+    push(first);
+    wait_issued();
+    first.bodies();
+
+    // free entries from the bank map, without the model
+    foreach (count[k]) count[k] = 0;
+    for (int g = low; g <= high; g++)
+      count[bank_of(first.vd_reg + g / WPR, g % WPR) % UNDO_SUBS]++;
+    most = 0;
+    foreach (count[k]) if (count[k] > most) most = count[k];
+    room = UNDO_SUB_DEPTH - most;
+    for (int k = 0; k < UNDO_SUBS; k++)
+      if (dvr_model_undo_free(k) != UNDO_SUB_DEPTH - count[k])
+        fail($sformatf(
+             "room probe %0d: sub-log %0d has %0d free entries in the model, the bank map gives %0d",
+             round,
+             k,
+             dvr_model_undo_free(k),
+             UNDO_SUB_DEPTH - count[k]
+             ));
+
+    // an EMUL whose RES_BOUND is the room left, or one above it in odd
+    // rounds, where one group more or less in the reservation turns the
+    // ready
+    other = rnd_range(0, 3);
+    for (int e = 0; e <= 3; e++) if (res_bound(e) == room + round % 2) other = e;
+    second = new_instr(K_ALU, 0, other, vlmax_of(0, other));
+    second.vd_en = 1;
+    second.vd_reg = free_reg(other, reg_bits(first.vd_reg, emul));
+    body_of(8, 0, second.vl, low, high);
+    bound = res_bound(other);
+    undo_manual(second);
+    if (sub_log_need(second.vd_reg, low, high) > UNDO_SUB_DEPTH) second.intent = ERR_UNDO;
+    stalls = env.st_undo;
+    push(second);
+    tick(16);
+    if (room >= bound && second.seq < 0)
+      fail($sformatf(
+           "room probe %0d: speculative issue at EMUL %0d held with %0d free entries in the fullest sub-log, RES_BOUND %0d",
+           round,
+           1 << other,
+           room,
+           bound
+           ));
+    if (room < bound && (second.seq >= 0 || env.st_undo == stalls))
+      fail($sformatf(
+           "room probe %0d: speculative issue at EMUL %0d with %0d free entries in the fullest sub-log, RES_BOUND %0d, issued %0d, stall cycles %0d",
+           round,
+           1 << other,
+           room,
+           bound,
+           second.seq >= 0,
+           env.st_undo - stalls
+           ));
+    $display(
+        "CHECK body_exact_group %s: room probe %0d, writer of %0d groups at EMUL %0d leaves %0d free entries, RES_BOUND(%0d) %0d, issue %s",
+        cfg_name, round, first.dhi - first.dlo + 1, 1 << emul, room, 1 << other, bound,
+        (second.seq >= 0) ? string'("taken") : string'("held"));
+    env.core.cmt_force = first;
+    edge_wait_commit(first, "commit of the first writer");
+    commit_at = env.core.cmt_cycle;
+    edge_wait_tag(second, "second writer after the commit");
+    if (room < bound && second.issue_cycle <= commit_at)
+      fail($sformatf("room probe %0d: held issue taken at cycle %0d, the commit was at %0d", round,
+                     second.issue_cycle, commit_at));
+    xl_write_dest(first, none, "first writer's groups");
+    undo_finish(first);
+    if (second.exp_err == 0) xl_write_dest(second, none, "second writer's groups");
+    undo_finish(second);
+    env.core.hold_commit = 0;
+    wait_idle("after an undo room probe");
+  endtask
+
   task automatic test_body_exact_group();
     int round;
     int sew;
@@ -515,6 +621,7 @@
       exact_probe(exact_probe_instr(sew, lmul_log2, eew, 0), round++);
     end
     for (int k = 0; k < 3; k++) exact_probe(exact_probe_instr(0, 3, 0, 1), round++);
+    for (int k = 0; k < 16; k++) exact_room_probe(k);
     $display("CHECK body_exact_group %s: %0d boundary probes, %0d refused cross-lane requests",
              cfg_name, round, xl.st_refused);
     if (round < 7) fail($sformatf("body_exact_group: only %0d boundary probes ran", round));
@@ -606,42 +713,67 @@
     wait_drain(what);
   endtask
 
-  // The first cycle after reset: tag 0 is issued with a commit of tag 0,
-  // which cannot name it. Commits, kills and faults of every other tag,
-  // none issued since the reset, are refused, and tag 0 then commits.
-  task automatic first_cycle_probe(string what);
+  // The first cycle after reset carries a commit of tag 0 beside its first
+  // issue, which the commit cannot name, or a commit or a kill of tag 0
+  // alone. Commits, kills and faults of every other tag, none issued since
+  // the reset, are refused, and tag 0 then commits.
+  task automatic first_cycle_probe(int variant, string what);
     instr_c first;
+    int src;
+    int code;
     int issue_at;
     env.core.hold_commit = 1;
     env.core.prog.delete();
     first = empty_instr();
     first.intent = 0;
-    env.core.prog.push_back(first);
-    env.core.fast = 1;
-    env.core.raw_cmt.push_back(0);
+    src = SRC_COMMIT;
+    code = ERR_COMMIT;
+    if (variant == 2) begin
+      env.core.raw_kill(0, 0, 0, ERR_KILL);
+      src  = SRC_KILL;
+      code = ERR_KILL;
+    end else begin
+      env.core.raw_cmt.push_back(0);
+    end
+    if (variant == 0) begin
+      env.core.prog.push_back(first);
+      env.core.fast = 1;
+    end
     issue_at = now + 2;
     tick(1);
-    if (!(s_iss_valid && s_iss_ready && s_cmt_valid && s_cmt_tag == 3'd0))
+    if (variant == 0 && !(s_iss_valid && s_iss_ready && s_cmt_valid && s_cmt_tag == 3'd0) ||
+        variant == 1 && !(s_cmt_valid && s_cmt_tag == 3'd0) ||
+        variant == 2 && !(s_kill_valid && s_kill_ready && s_kill_tag == 3'd0))
       fail($sformatf(
-           "%s: first cycle after reset, issue valid %0d ready %0d, commit valid %0d tag %0d",
+           "%s: first cycle after reset, issue valid %0d ready %0d, commit valid %0d tag %0d, kill valid %0d ready %0d",
            what,
            s_iss_valid,
            s_iss_ready,
            s_cmt_valid,
-           s_cmt_tag
+           s_cmt_tag,
+           s_kill_valid,
+           s_kill_ready
            ));
     tick(1);
-    if (!(m_err_valid[SRC_COMMIT] && int'(m_err_code[SRC_COMMIT*4+:4]) == ERR_COMMIT &&
-          m_err_tag[SRC_COMMIT*3+:3] == 3'd0))
+    if (!(m_err_valid[src] && int'(m_err_code[src*4+:4]) == code && m_err_tag[src*3+:3] == 3'd0))
       fail($sformatf(
-           "%s: a commit of tag 0 in the cycle of its first issue gave valid %0d code %0d",
+           "%s: %s of tag 0 in the first cycle after reset gave valid %0d code %0d, expected code %0d",
            what,
-           m_err_valid[SRC_COMMIT],
-           m_err_code[SRC_COMMIT*4+:4]
+           (variant == 2) ? "a kill" : "a commit",
+           m_err_valid[src],
+           m_err_code[src*4+:4],
+           code
            ));
-    if (first.tag != 0 || first.issue_cycle != issue_at)
-      fail($sformatf("%s: the first issue took tag %0d at cycle %0d, expected tag 0 at %0d", what,
-                     first.tag, first.issue_cycle, issue_at));
+    if (variant == 0) begin
+      if (first.tag != 0 || first.issue_cycle != issue_at)
+        fail($sformatf("%s: the first issue took tag %0d at cycle %0d, expected tag 0 at %0d",
+                       what, first.tag, first.issue_cycle, issue_at));
+    end else begin
+      push(first);
+      wait_issued();
+      if (first.tag != 0)
+        fail($sformatf("%s: the first issue after reset took tag %0d", what, first.tag));
+    end
     for (int t = 1; t < 8; t++) commit_probe(t, ERR_COMMIT, what);
     for (int t = 1; t < 8; t++) kill_probe(t, t % 2, 0, ERR_KILL, what);
     env.core.cmt_force = first;
@@ -869,7 +1001,7 @@
     tag_sweep(0, "tags after power-up");
     env.reset(2);
     while (env.rst_pending != 0) tick(1);
-    first_cycle_probe("first cycle after the second reset");
+    first_cycle_probe(0, "first cycle after the second reset");
 
     // MID-RUN RESETS
     init_regs();
@@ -879,7 +1011,7 @@
       what = $sformatf("reset round %0d", round);
       // The model clears its slots at the end of the last reset cycle, so
       // a sweep that asks it for the expected tag starts a cycle later.
-      if (round % 2 == 1) first_cycle_probe(what);
+      if (round % 2 == 1) first_cycle_probe(round / 2 % 3, what);
       else tick(1);
       if (round % 3 == 0) begin
         slot_sweep(round, what);
@@ -905,6 +1037,8 @@
   // closing writes. Each must be refused with ERR_OPERAND in its first
   // cycle, before and after the RAW clears, and none may release the
   // cross-lane source, which a younger writer of its registers shows.
+  // The read-port reads of the mask and the ordinary source must wait for
+  // the same closing writes.
   task automatic mask_round(int round);
     instr_c mask_writer;
     instr_c data_writer;
@@ -932,6 +1066,7 @@
     int stream_last;
     int taken_before;
     int notin;
+    int port;
     bit [31:0] taken;
     variant = round % 4;
     xl_vtype(sew, lmul_log2);
@@ -987,6 +1122,16 @@
       env.wp[0].add(xl_item(mask_writer, g, rand_data(), now + 8 + 2 * writes++));
     for (int g = data_writer.dlo; g <= data_writer.dhi; g++)
       env.wp[NW-1].add(xl_item(data_writer, g, rand_data(), now + 8 + 2 * writes++));
+    // In half the rounds the mask and the ordinary source are requested on
+    // the read ports from the start, so those reads wait on the same RAW.
+    if (round / 2 % 2 == 1) begin
+      port = 0;
+      for (int o = 0; o < 4; o++) begin
+        if (reader.hi[o] < reader.lo[o]) continue;
+        for (int g = reader.lo[o]; g <= reader.hi[o]; g++) env.rp[port].push_raw(reader.tag, o, g, 0);
+        port = (port + 1) % NR;
+      end
+    end
     span = xl.span_bytes(reader, xl_opnd);
     notin = (reader.tag + 4) % 8;
     taken_before = xl.taken.size();
@@ -1034,7 +1179,8 @@
     xl_finish(data_writer);
 
     // ORDINARY READS, THEN THE COMMITS
-    xl_read_sources(reader, "mask and ordinary source reads");
+    if (round / 2 % 2 == 1) edge_ports_idle("mask and ordinary source reads");
+    else xl_read_sources(reader, "mask and ordinary source reads");
     env.core.hold_commit = 0;
     for (int left = edge_wait_limit; !reader.committed; left--) begin
       if (left == 0) edge_stop("reader not committed");

@@ -48,11 +48,12 @@ def test_setup(test, root, rtl):
 
 
 def locate(lines, number, old):
-    """Index of the line holding old, the recorded one first, else the nearest identical line."""
+    """Index of the line holding old: the recorded one, else the only identical line in the file."""
     if 0 < number <= len(lines) and normal(lines[number - 1]) == normal(old):
         return number - 1
     hits = [i for i, text in enumerate(lines) if normal(text) == normal(old)]
-    return min(hits, key=lambda i: abs(i + 1 - number)) if hits else None
+    # With two copies of the text the runner cannot tell which one was drawn.
+    return hits[0] if len(hits) == 1 else None
 
 
 def build_and_run(root, rtl_source, test, build_jobs, mutate=None):
@@ -121,10 +122,11 @@ def prove(row, root, proofs):
         return "UNPROVED", f"{template} does not read both {{gold}} and {{gate}}"
 
     configs = rt.read_configs()
-    times = []
-    for build in builds:
-        if build not in configs:
-            return "UNPROVED", f"build {build} is not in dv/configs.txt"
+    missing = [build for build in builds if build not in configs]
+    if missing:
+        return "UNPROVED", f"build {missing[0]} is not in dv/configs.txt"
+
+    def run(build):
         pairs = [arg[2:].split("=", 1) for arg in configs[build]]
         config = (text.replace("{gold}", str(Path("rtl").resolve()))
                   .replace("{gate}", str((root / "rtl").resolve()))
@@ -140,9 +142,16 @@ def prove(row, root, proofs):
                               str(root / "eqy" / f"{build}.eqy")], log, PROOF_TIMEOUT)
         reason = proof_failure(work, code)
         if reason:
-            return "UNPROVED", f"{build}: {reason}, log {log}"
-        times.append(f"{build} {time.monotonic() - start:.0f} s")
-    return "PROVED", ", ".join(times)
+            return f"{build}: {reason}, log {log}"
+        return None, f"{build} {time.monotonic() - start:.0f} s"
+
+    # The builds of a proof run side by side, since the large ones take minutes each.
+    with ThreadPoolExecutor(len(builds)) as pool:
+        results = list(pool.map(run, builds))
+    failures = [result for result in results if isinstance(result, str)]
+    if failures:
+        return "UNPROVED", failures[0]
+    return "PROVED", ", ".join(detail for _, detail in results)
 
 
 def proof_failure(work, code):
@@ -196,7 +205,7 @@ def main():
             lines = path.read_text().split("\n")
             index = locate(lines, int(row["line"]), row["old"])
             if index is None:
-                return "LINE-GONE", f"{row['file']}:{row['line']} no longer holds the old text"
+                return "LINE-GONE", f"{row['file']}:{row['line']} no longer holds the old text, and no single other line does"
             indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
             lines[index] = indent + row["new"]
             path.write_text("\n".join(lines))

@@ -573,23 +573,8 @@ dvr_undo_chk       free bitmap and counts agree, one entry per (tag, group),
 Other checks
 ------------
 
-- ``make mutants`` runs the committed table of one-line RTL faults, drawn
-  across the units with ``shuf``, each against its test. The first draw gave
-  30 rows. One left when its line was removed from the transfer buffer, and
-  a later draw added five on the new units and the changed buffer. One more
-  left with the cross-lane tie-off it mutated, and a third draw added four,
-  one each on the top and the cross-lane port. The clock-closure and
-  shared-read changes removed the lines of ten rows (six in the read
-  arbiter, two in the transfer buffer's nominee pick, one read event and one
-  port stage pick), which left the table. Of the 31 rows, two are waived as
-  equivalent, with the reason in the table, and the other 29 are killed. A
-  draw of sixteen rows on the lines new since the release was run once on
-  the merged tree: thirteen were killed, the reset value of a read event
-  flop survived, and two are equivalent (a maximum in a constant function of
-  ``dvr_spec`` and the written flag of the mask operand, which no cross-lane
-  request can read). With the two waivers already taken, that draw is not in
-  the table, and the lines new since the release have no mutant rows yet.
-  The mutants run in the team's simulator.
+- ``make mutants`` runs the mutant table (see Mutants below) and prints
+  how many rows were killed, proved equivalent and waived.
 - ``make model`` runs the Murphi models of the speculation and rollback rules,
   of the transfer buffer and of the load-store unit's ordering
   (``dv/murphi/``). Each model says at its top
@@ -846,6 +831,81 @@ We do not count:
   and so is neither counted nor reported,
 - the testbenches, checkers and model, the ISA programs, the Murphi models
   and the formal tasks.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds one-line RTL faults, each
+as its file, line, old text, new text and the test that should catch it.
+``make mutants`` applies every row to a copy of ``rtl/`` and runs its test in
+the team's simulator. A row is killed when its test fails on the copy and
+passes on the unchanged RTL. A row that survives and whose status begins
+with ``proved:`` then runs the eqy proof ``dv/mutants/proofs/<id>.eqy`` of the
+copy against the unchanged RTL, at every build that the proof's first line
+names, and counts only when eqy proves every partition at every build. A
+row whose status begins with ``waived:`` may survive, with at most two such
+rows in the table. Any other survivor, a proof that fails or does not
+finish, and a row whose line cannot be found fail the run. The runner takes
+a row's recorded line, or else the only other line of its file with the
+same text, and refuses a row whose text it finds twice away from the
+recorded line.
+
+The rows came from five draws, and the new text of every drawn row is the
+fault that ``dv/mutants/draw.py`` gives its line from
+``dv/mutants/operators.txt``: thirty across the units (m01 to m30), five on the new and changed units
+(m31 to m35), four on the top, the cross-lane port and by class (m36 to
+m39), four on the write port stage, the lane and by class (m40 to m43), and
+sixteen on the lines new since the release (m44 to m59). The table now has
+50 rows.
+
+- Left with their lines: m30 (a transfer buffer line), m29 (the cross-lane
+  tie-off), m20, m21, m22 and m24 (read arbiter compares removed by the
+  port-pair flags) and m52, m53 and m54 (drawn again on those compares,
+  removed with them).
+- Came back: the sixteen-row draw had been taken out whole after one run,
+  since two of its rows were equivalent and the two waivers were taken.
+  That is no ground for a row to leave, so its thirteen rows whose lines
+  remain (m44 to m51 and m55 to m59) are back with their drawn text. Six
+  rows had left while the line they last held was still in the design
+  (m19, m23, m35, m36, m38 and m42), and are back with that text.
+- Rewritten by hand when their drawn line left the design: m12, m13 and m14
+  moved from tie-offs in ``dvr_chain`` to the issue ready, rollback done
+  and undo stall of ``dvr_spec``, m19 and m23 moved from the read arbiter's
+  age key and bank compare to its urgency and shared-read terms, and m35
+  moved from the nominee tag to the nominee save flag. These are other
+  faults than the drawn ones, and m13, m19 and m23 are not faults of the
+  operator list. m36, m38 and m42 were moved onto the line that took over
+  their drawn line's job (the conflict event flop, the nominee pick and the
+  port stage's last flag), with the same fault. No row was redrawn. One RTL
+  change renamed a parameter and reordered an if chain in ``dvr_rdarb`` and
+  ``dvr_xlane`` so that the text of two rows existed again.
+
+Rows that no test kills:
+
+=====  ===================================  ===================================
+Row    Fault                                Outcome
+=====  ===================================  ===================================
+m03    ``>`` to ``>=`` in the body's group  proved equivalent by eqy at small,
+       limit (``dvr_body``)                 large, lane1, wide, elen32, narrow
+m55    ``>`` to ``>=`` in a maximum of the  proved equivalent by eqy at the same
+       constant function ``span_bound``     six builds (the elaborated
+       (``dvr_spec``)                       ``dvr_spec`` is unchanged)
+m48    mask operand's cross-lane written    waived, not proved by a tool: the
+       flag tied high (``dvr_chain``)       mask operand's cross-lane bit is
+                                            tied low at issue, so the port
+                                            refuses a request for it before
+                                            the flag is used
+m10    ``committed_reg`` reset to ones      waived, not proved by a tool: a
+       (``dvr_chain``)                      committed bit is read only with its
+                                            slot valid, and issue clears it
+=====  ===================================  ===================================
+
+The reset value of the read grant event (m56) survived its first test and
+is now killed by ``tb/reset_traffic/small/1``, since the top-level testbench
+checks every performance event in every cycle, all of them low in the
+first cycle after a reset. ``tb/random/small/1`` also kills it through the
+grant total. Directed tests aimed at m03, m10 and m48 (``body_exact_group``,
+``reset_commit`` and ``xlane_mask_operand``) pass on the design and do not kill the three at the small build.
 
 Formal proofs
 -------------

@@ -130,7 +130,7 @@ it. The targets are:
 | `make test` | the model self-test, every unit test and every top-level test in `dv/tb/tests.txt`, and the ISA simulator comparison; `make test SIM=verilator` runs the same tests in Verilator |
 | `make elab` | synthesis lint of both builds and the load-store unit's lists: no latch, loop, undriven or multiply driven net |
 | `make formal` | the SymbiYosys proof of the saved-entry invariant on the undo log and its cover run |
-| `make mutants` | the committed mutant table, each mutant against its test |
+| `make mutants` | the committed mutant table, each mutant against its test, and the eqy proofs of the rows marked proved |
 | `make coverage` | line, branch and functional coverage in Verilator over the runs of `dv/coverage/runs.txt`, against 90% and every bin |
 | `make model` | the Murphi models of the rollback rules, the transfer buffer and the load-store unit's ordering (outside CI) |
 | `make formal-order` | the ordering proof on the scoreboard by k-induction and its bounded check from reset (outside CI, see known issues) |
@@ -358,12 +358,13 @@ The design review findings and the tests that cover them are in
 
 Checks that are waived, excluded or not run:
 
-- Two of the 31 mutants are waived as equivalent, each with its reason in
-  `dv/mutants/mutants.tsv` (m03 in `dvr_body`, m10 in `dvr_chain`), and the
-  other 29 are killed. Ten rows whose lines are gone left the table. The
-  lines new since the release have no rows: a draw of sixteen on them gave
-  two more equivalent mutants, past the two waivers allowed, so it is not in
-  the table (`doc/verification.rst`, Other checks).
+- The mutant table has 50 rows. 46 are killed by their tests, m03
+  and m55 are proved equivalent by eqy at six builds, and m10 and m48 in
+  `dvr_chain` are waived as equivalent, each with its reason in the table
+  and no proof by a tool. The
+  thirteen rows of the draw on the lines new since the release whose lines
+  remain, and six rows that had left while their lines were still in the
+  design, came back to the table (`doc/verification.rst`, Mutants).
 - Coverage leaves out the constant functions of `dvr_spec.v`, which run only
   at elaboration (`dv/coverage/exclusions.txt`). The bin of a read that
   merges several queued writes, excluded in the release, is now hit by

@@ -905,7 +905,9 @@ is now killed by ``tb/reset_traffic/small/1``, since the top-level testbench
 checks every performance event in every cycle, all of them low in the
 first cycle after a reset. ``tb/random/small/1`` also kills it through the
 grant total. Directed tests aimed at m03, m10 and m48 (``body_exact_group``,
-``reset_commit`` and ``xlane_mask_operand``) pass on the design and do not kill the three at the small build.
+``reset_commit`` and ``xlane_mask_operand``) pass on the design at six builds, and none of the three mutants is killed
+by them at any of those builds (seed 1) or at seeds 2 and 3 of the small
+build.
 
 Formal proofs
 -------------

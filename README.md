@@ -142,9 +142,6 @@ it. The targets are:
 
 `make ci` runs lint, test, elab, formal, mutants and coverage in that order.
 Tests and mutants run in the team's simulator, and coverage in Verilator.
-`.ci/run` on a clean clone of this tree took about 30 minutes up to its
-coverage step on this machine's eight cores while other jobs loaded it, and
-`make coverage` 18 more.
 The tool-specific commands and versions are in `tools/README.rst`.
 
 ## Measured results
@@ -343,7 +340,7 @@ bounded check holds it for the first five cycles from reset (see known
 issues). The same properties and invariants run as concurrent assertions in
 every top-level simulation (`dv/checkers/dvr_formal_props.sv`).
 
-`make coverage` runs the 165 top-level runs of `dv/coverage/runs.txt`, at all
+`make coverage` runs the 183 top-level runs of `dv/coverage/runs.txt`, at all
 six builds, in Verilator and merges their data. Over the register file's RTL
 it counted 404 of 412 lines (98.1%) and 395 of 408 branches (96.8%), all six
 cover properties of the checkers, and 113 of the 114 bins of the
@@ -351,7 +348,8 @@ covergroups in `dv/tb/dvr_cov.sv`. The missed bin is excluded with its
 reason in `dv/coverage/exclusions.txt` (see known issues). Verilator
 counts no point for continuous assignments, so `dvr_bank.v` has no figure.
 The load-store unit's units run only in their unit tests, which coverage
-does not take. The run took 27.5 minutes on a loaded machine.
+does not take. The run took 23.4 minutes on an otherwise idle eight-core
+machine.
 
 The design review findings and the tests that cover them are in
 `doc/design_review.rst`.
